@@ -1,0 +1,25 @@
+# Polder-NPU build and test entry points
+
+include tools/flow.mk
+
+SHIP_F := rtl/pnp_ship.f
+BUILD := build
+PYTHON ?= python3
+
+.PHONY: lint test elab clean
+
+lint:
+	@echo "lint: verilator -Wall on $(SHIP_F)"
+	verilator --lint-only -Wall --top-module pnp_top rtl/lint_waivers.vlt -f $(SHIP_F)
+	@echo "lint: slang on $(SHIP_F)"
+	slang --top pnp_top -f $(SHIP_F)
+
+test:
+	SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/run_tests.py --out $(BUILD)/test $(if $(FILTER),--filter $(FILTER))
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB_CMD) $(SHIP_F) 2>&1 | tee $(BUILD)/elab/elab.log
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,103 @@
+#!/usr/bin/env python3
+"""Run the registered testbench cases and summarise them."""
+import argparse
+import concurrent.futures
+import glob
+import os
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+PASS_MARK = "TEST PASSED"
+FAIL_MARKS = ("TEST FAILED", "Error", "error:", "Assertion failed", "ASSERT", "$fatal")
+
+
+def read_lists(pattern):
+    cases = []
+    for path in sorted(glob.glob(os.path.join(ROOT, pattern), recursive=True)):
+        for number, line in enumerate(open(path), 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = [f.strip() for f in line.split("|")]
+            if len(fields) < 5:
+                sys.exit(f"{path}:{number}: expected name | filelist | top | dut | seeds [| plusargs]")
+            name, flist, top, dut, seeds = fields[:5]
+            args = fields[5] if len(fields) > 5 else ""
+            for seed in seeds.split():
+                cases.append((f"{name}.s{seed}", flist, top, dut, seed, args))
+    return cases
+
+
+def read_known(path):
+    known = {}
+    if os.path.exists(path):
+        for line in open(path):
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, why = line.partition(" ")
+                known[name] = why.strip()
+    return known
+
+
+def run_case(case, template, outdir, timeout):
+    name, flist, top, dut, seed, args = case
+    cmd = template.format(filelist=flist, top=top, seed=seed, dut=dut, args=args)
+    log = os.path.join(outdir, name + ".log")
+    start = time.time()
+    try:
+        proc = subprocess.run(shlex.split(cmd), cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+        text = proc.stdout + proc.stderr
+        code = proc.returncode
+    except subprocess.TimeoutExpired as exc:
+        text = (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
+        text += f"\nwall-clock time-out after {timeout} s\n"
+        code = -1
+    with open(log, "w") as handle:
+        handle.write(cmd + "\n" + text)
+    ok = code == 0 and PASS_MARK in text and not any(m in text for m in FAIL_MARKS)
+    return name, ok, time.time() - start, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--lists", default="dv/**/tests.list")
+    parser.add_argument("--known", default="dv/tests/known_failing.list")
+    parser.add_argument("--out", default="build/test")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--filter", default="")
+    opts = parser.parse_args()
+    template = os.environ.get("SIM_CMD")
+    if not template:
+        sys.exit("SIM_CMD is not set")
+    cases = [c for c in read_lists(opts.lists) if opts.filter in c[0]]
+    if not cases:
+        sys.exit("no test cases registered")
+    known = read_known(os.path.join(ROOT, opts.known))
+    outdir = os.path.join(ROOT, opts.out)
+    os.makedirs(outdir, exist_ok=True)
+    passed = failed = xfail = xpass = 0
+    with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
+        futures = [pool.submit(run_case, c, template, outdir, opts.timeout) for c in cases]
+        for future in concurrent.futures.as_completed(futures):
+            name, ok, secs, log = future.result()
+            base = name.rsplit(".s", 1)[0]
+            if base in known:
+                state = "XPASS" if ok else "XFAIL"
+                xpass += ok
+                xfail += not ok
+            else:
+                state = "PASS" if ok else "FAIL"
+                passed += ok
+                failed += not ok
+            print(f"{state:5} {name} ({secs:.0f} s){'' if ok else '  log: ' + os.path.relpath(log, ROOT)}", flush=True)
+    print(f"known failing: {xfail} still failing, {xpass} now passing")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

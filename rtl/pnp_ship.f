@@ -1,0 +1,13 @@
+rtl/pnp_pkg.sv
+rtl/pnp_ram_1p.sv
+rtl/pnp_ram_2p.sv
+rtl/pnp_cmd.sv
+rtl/pnp_dma.sv
+rtl/pnp_spad.sv
+rtl/pnp_seq.sv
+rtl/pnp_itx.sv
+rtl/pnp_ktx.sv
+rtl/pnp_mac.sv
+rtl/pnp_acc.sv
+rtl/pnp_vpu.sv
+rtl/pnp_top.sv
