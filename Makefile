@@ -6,6 +6,9 @@ SHIP_F := rtl/pnp_ship.f
 BUILD := build
 PYTHON ?= python3
 
+# Extra targets of the testbenches (measurements, unit runs)
+-include $(wildcard dv/*/*.mk)
+
 .PHONY: lint test elab clean
 
 lint:

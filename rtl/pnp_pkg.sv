@@ -55,6 +55,15 @@ package pnp_pkg;
   localparam int unsigned WSUM_W = 26;
   localparam int unsigned DRAIN_PX = 4;
 
+  // Two steps to one accumulator row are at least this many steps apart
+  localparam int unsigned ACC_RMW_LAT = 4;
+
+  // Fixed latency from a step leaving the input transform to its sums leaving the array
+  localparam int unsigned MAC_LAT = 3;
+
+  // A requester other than the input transform wins a bank after this many lost cycles
+  localparam int unsigned SPAD_AGE_MAX = 8;
+
   // Ring and descriptor
   localparam int unsigned IDX_W = 12;
   localparam int unsigned DESC_BYTES = 128;
@@ -362,6 +371,7 @@ package pnp_pkg;
     logic swap;
     logic acc_last;
     logic task_last;
+    logic idle;
   } step_t;
 
   // Weight set request for one pass
@@ -385,6 +395,7 @@ package pnp_pkg;
     mode_e mode;
     logic fp16;
     logic [6:0] tiles;
+    logic [10:0] tile_cols;
     logic pool_pairs;
     post_cfg_t post;
     idx_t desc_idx;
