@@ -1,0 +1,1010 @@
+Polder-NPU interface specification
+==================================
+
+Polder-NPU runs one convolution layer per descriptor. You write descriptors
+into a ring in memory, program the ring over APB and advance its producer
+index. The block fetches each descriptor over its AXI4 master port, moves the
+layer's inputs, weights and parameters into on-chip buffers, computes, and
+writes the outputs back to memory or into the scratchpad. This document gives
+everything that is seen at the ports and registers. Where two requests can
+meet on one register or resource, it gives the outcome, or says that the
+order is free.
+
+Ports and clocking
+------------------
+
+The block has one clock, ``i_clk``, and one synchronous active-low reset,
+``i_rst_n``. Every input is sampled and every output is driven on the rising
+edge of ``i_clk``.
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - clock, 400 MHz target
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``
+     - in
+     - 1 each
+     - APB4 slave control
+   * - ``i_apb_paddr``
+     - in
+     - 12
+     - byte address; bits 1:0 are ignored
+   * - ``i_apb_pwdata``, ``o_apb_prdata``
+     - in, out
+     - 32 each
+     - write and read data
+   * - ``i_apb_pstrb``
+     - in
+     - 4
+     - byte strobes of a write
+   * - ``i_apb_pprot``
+     - in
+     - 3
+     - ignored
+   * - ``o_apb_pready``, ``o_apb_pslverr``
+     - out
+     - 1 each
+     - ready and error
+   * - ``o_axi_aw*``, ``o_axi_w*``, ``i_axi_b*``, ``o_axi_ar*``, ``i_axi_r*``
+     - 
+     - 
+     - AXI4 master: 256-bit data, 40-bit address, 4-bit ID; AxLOCK, AxCACHE and AxPROT present, no QoS, region or user signals
+   * - ``o_irq_done``
+     - out
+     - 1
+     - level interrupt: IRQ_STATUS.DONE or ABORT_DONE set and enabled
+   * - ``o_irq_error``
+     - out
+     - 1
+     - level interrupt: IRQ_STATUS.ERROR set and enabled
+
+Reset
+~~~~~
+
+A reset returns every register to its reset value, empties every queue and
+pipeline and abandons every AXI transaction. Scratchpad, weight buffer and
+parameter buffer contents are undefined after reset. While ``i_rst_n`` is
+low, ``o_apb_pready``, every AXI valid output, ``o_axi_rready`` and
+``o_axi_bready`` are low, so no port accepts a transfer. The first APB access
+whose setup phase falls in the first cycle after ``i_rst_n`` rises completes
+normally.
+
+The AXI port belongs to the block's reset domain. The integrator must reset
+the AXI interconnect's slave port together with the block, because responses
+to bursts issued before a reset cannot be matched afterwards. To stop the
+block in mid-traffic without resetting the interconnect, write CTRL.ABORT,
+wait for IRQ_STATUS.ABORT_DONE (or STATUS.BUSY low), and only then assert
+reset.
+
+APB registers
+-------------
+
+The APB4 slave answers every access with zero wait states: ``o_apb_pready``
+is high in the access phase. An access to an address not listed below
+completes with ``o_apb_pslverr`` high, reads as zero and changes nothing. A
+write to a read-only register or field is ignored without an error. Writes
+apply only the bytes whose ``i_apb_pstrb`` bit is set. Reserved bits read as
+zero.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x504E5031
+     - block identifier
+   * - 0x004
+     - CTRL
+     - RW
+     - 0
+     - [0] ENABLE (RW): fetch descriptors while set. [1] ABORT (W1, reads 0): start an abort. [2] ERR_CLEAR (W1, reads 0): leave an error halt and resume at CONS_IDX. [3] CNT_CLEAR (W1, reads 0): zero every counter
+   * - 0x008
+     - STATUS
+     - RO
+     - 0
+     - [0] BUSY: a descriptor is fetched, waiting, running or draining, or a burst is outstanding. [1] HALTED: stopped by an error. [2] ABORTING. [3] FENCE_WAIT: the next descriptor waits on its fence. [4] EVENT_WAIT: it waits on events
+   * - 0x00C
+     - RING_BASE_LO
+     - RW
+     - 0
+     - [31:7] ring base address bits 31:7; bits 6:0 read as zero
+   * - 0x010
+     - RING_BASE_HI
+     - RW
+     - 0
+     - [7:0] ring base address bits 39:32
+   * - 0x014
+     - RING_SIZE
+     - RW
+     - 0
+     - [3:0] log2 of the number of entries, 0 to 12; a write of 13 to 15 stores 12
+   * - 0x018
+     - PROD_IDX
+     - RW
+     - 0
+     - [11:0] index of the next entry software will fill; written values are masked to the ring size
+   * - 0x01C
+     - CONS_IDX
+     - RO
+     - 0
+     - [11:0] index of the oldest descriptor not yet completed
+   * - 0x020
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] DONE: a descriptor with its IRQ flag completed. [1] ERROR: an error halted the engine. [2] ABORT_DONE: an abort finished
+   * - 0x024
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [2:0] enables of the IRQ_STATUS bits
+   * - 0x028
+     - EVENT
+     - RO
+     - 0
+     - [7:0] event flags
+   * - 0x02C
+     - EVENT_SET
+     - WO
+     - 
+     - [7:0] ones set the matching event flags
+   * - 0x030
+     - EVENT_CLR
+     - WO
+     - 
+     - [7:0] ones clear the matching event flags
+   * - 0x040
+     - ERR_CODE
+     - RO
+     - 0
+     - [3:0] error code (table below). [15:8] failed check of an invalid descriptor
+   * - 0x044
+     - ERR_INDEX
+     - RO
+     - 0
+     - [11:0] ring index of the failing descriptor
+   * - 0x048
+     - ERR_ADDR_LO
+     - RO
+     - 0
+     - address bits 31:0: the failing burst's AxADDR, or the descriptor's address for an invalid descriptor
+   * - 0x04C
+     - ERR_ADDR_HI
+     - RO
+     - 0
+     - [7:0] address bits 39:32
+   * - 0x050
+     - CYCLE_LO
+     - RO
+     - 0
+     - cycles with STATUS.BUSY set, bits 31:0; a read captures bits 63:32 for CYCLE_HI
+   * - 0x054
+     - CYCLE_HI
+     - RO
+     - 0
+     - bits 63:32 captured by the last CYCLE_LO read
+   * - 0x058
+     - MAC_BUSY_LO
+     - RO
+     - 0
+     - cycles in which the MAC array took a tile step, bits 31:0; a read captures bits 63:32
+   * - 0x05C
+     - MAC_BUSY_HI
+     - RO
+     - 0
+     - bits 63:32 captured by the last MAC_BUSY_LO read
+   * - 0x060
+     - STALL_LOAD
+     - RO
+     - 0
+     - cycles in which the next compute task waits for a load (32 bits, saturating)
+   * - 0x064
+     - STALL_STORE
+     - RO
+     - 0
+     - cycles in which compute waits for an output slot or an accumulator buffer (saturating)
+   * - 0x068
+     - STALL_AR
+     - RO
+     - 0
+     - cycles with ARVALID high and ARREADY low (saturating)
+   * - 0x06C
+     - STALL_W
+     - RO
+     - 0
+     - cycles with WVALID high and WREADY low (saturating)
+
+.. list-table:: Error codes
+   :header-rows: 1
+
+   * - Code
+     - Meaning
+   * - 0
+     - no error
+   * - 1, 2
+     - SLVERR, DECERR on a read of a load task
+   * - 3, 4
+     - SLVERR, DECERR on a write of a store task
+   * - 5, 6
+     - SLVERR, DECERR on a descriptor fetch
+   * - 7
+     - invalid descriptor; ERR_CODE[15:8] names the first failed check
+
+Simultaneous updates
+~~~~~~~~~~~~~~~~~~~~
+
+The block updates some registers itself. When an APB write and a hardware
+update reach the same register in one cycle, the outcome is:
+
+- IRQ_STATUS: a bit that the hardware sets in the cycle of a W1C write of that
+  bit stays set.
+- EVENT: a flag cleared by EVENT_CLR in the cycle that a completing descriptor
+  sets it stays set. A flag set by EVENT_SET in the cycle that a starting
+  descriptor consumes it stays set, because the descriptor consumed the
+  earlier setting. The new value is
+  ``((old & ~consumed) & ~clr) | hw_set | set``.
+- Counters: CNT_CLEAR wins over an increment in the same cycle.
+- CTRL.ERR_CLEAR is ignored unless STATUS.HALTED is set. CTRL.ABORT while an
+  abort runs is ignored.
+- RING_BASE_LO, RING_BASE_HI and RING_SIZE writes are ignored while
+  CTRL.ENABLE or STATUS.BUSY is set.
+
+Descriptor ring
+---------------
+
+The ring holds 2^RING_SIZE descriptors of 128 bytes at RING_BASE, so entry
+``i`` is at ``RING_BASE + 128*i``. The ring is empty when PROD_IDX equals
+CONS_IDX, and holds at most 2^RING_SIZE - 1 descriptors. To queue work, write
+descriptors at PROD_IDX onwards, then write PROD_IDX to the index after the
+last one, with CTRL.ENABLE set. Reset sets both indices to zero.
+
+The block fetches each descriptor with one 4-beat burst and prefetches the
+next while the current one runs. A descriptor's fetched copy is used; a
+change to a ring entry after its fetch has started has no effect. A
+descriptor completes when every one of its stores has been acknowledged (the
+last B response, or the last scratchpad write for a store into the
+scratchpad). Completion is in ring order: CONS_IDX then advances past it, and
+if its IRQ flag is set IRQ_STATUS.DONE is set in the same cycle.
+
+Fence and events
+~~~~~~~~~~~~~~~~
+
+A descriptor with FENCE set starts no task until every older descriptor has
+completed, write responses included. You must set FENCE when a layer reads
+data that an earlier layer writes, in memory or in the scratchpad.
+
+Event flags synchronise layers with software or with each other. A
+descriptor whose EVENT_WAIT mask is not zero starts no task until all flags
+of the mask are set; it then clears (consumes) them in the cycle it starts.
+When it completes, it sets the flags of its EVENT_SET mask. The wait is
+checked after the fence.
+
+Descriptor format
+-----------------
+
+A descriptor is 32 little-endian 32-bit words. Reserved bits must be written
+as zero.
+
+.. list-table:: Descriptor words
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - [3:0]
+     - MODE
+     - 0 direct 3x3, 1 Winograd F(2x2,3x3), 2 Winograd F(4x4,3x3), 3 depthwise 3x3, 4 1x1, 5 matrix multiply
+   * - 0
+     - [4]
+     - FMT
+     - 0 INT8, 1 FP16; the output has the same format
+   * - 0
+     - [5]
+     - STRIDE2
+     - stride 2 in both directions
+   * - 0
+     - [6]
+     - PAD
+     - one pixel of padding on each side (3x3 modes)
+   * - 0
+     - [9:8]
+     - ACT
+     - 0 none, 1 ReLU, 2 ReLU6, 3 leaky ReLU
+   * - 0
+     - [11:10]
+     - POOL
+     - 0 none, 1 2x2 max, 2 2x2 average
+   * - 0
+     - [12]
+     - RES
+     - add the residual tensor
+   * - 0
+     - [13]
+     - STREAM
+     - streaming loop order
+   * - 0
+     - [14]
+     - SRC_SPAD
+     - the input tensor is in the scratchpad
+   * - 0
+     - [15]
+     - DST_SPAD
+     - the output tensor goes to the scratchpad
+   * - 0
+     - [16]
+     - IRQ
+     - set IRQ_STATUS.DONE on completion
+   * - 0
+     - [17]
+     - FENCE
+     - wait for every older descriptor to complete
+   * - 1
+     - [15:0], [31:16]
+     - IN_W, IN_H
+     - input width and height in pixels, 1 to 4,096
+   * - 2
+     - [15:0], [31:16]
+     - IN_C, OUT_C
+     - input and output channels, 1 to 8,192
+   * - 3
+     - [7:0]
+     - BAND_ROWS
+     - output tile rows per band, at least 1
+   * - 3
+     - [15:8]
+     - BLOCKS
+     - output blocks per weight group (resident order, 1 to 32) or input blocks per chunk (streaming order), at least 1
+   * - 3
+     - [23:16], [31:24]
+     - EVENT_WAIT, EVENT_SET
+     - event masks
+   * - 4, 5
+     - [31:0], [7:0]
+     - IN_ADDR
+     - input tensor address (40 bits)
+   * - 6, 7
+     - 
+     - IN_ROW_PITCH, IN_PLANE_PITCH
+     - input pitches in bytes
+   * - 8, 9
+     - [31:0], [7:0]
+     - OUT_ADDR
+     - output tensor address
+   * - 10, 11
+     - 
+     - OUT_ROW_PITCH, OUT_PLANE_PITCH
+     - output pitches in bytes
+   * - 12, 13
+     - [31:0], [7:0]
+     - RES_ADDR
+     - residual tensor address
+   * - 14, 15
+     - 
+     - RES_ROW_PITCH, RES_PLANE_PITCH
+     - residual pitches in bytes
+   * - 16, 17
+     - [31:0], [7:0]
+     - WGT_ADDR
+     - weight array address
+   * - 18, 19
+     - [31:0], [7:0]
+     - PAR_ADDR
+     - parameter record array address
+   * - 20
+     - [7:0], [15:8], [23:16]
+     - ZP_IN, ZP_OUT, ZP_RES
+     - INT8 zero points, signed
+   * - 21
+     - [31:0]
+     - RES_MULT
+     - residual multiplier, signed
+   * - 22
+     - [5:0]
+     - RES_SHIFT
+     - residual shift, 0 to 63
+   * - 22
+     - [13:8]
+     - LEAKY_SHIFT
+     - leaky ReLU shift, 0 to 63
+   * - 22
+     - [31:16]
+     - LEAKY_MULT
+     - leaky ReLU multiplier, signed
+   * - 23
+     - [15:0]
+     - RELU6_MAX
+     - INT8 ReLU6 clip level before ZP_OUT, signed
+   * - 24
+     - [31:0]
+     - FP_LEAKY
+     - FP16 layers: leaky ReLU slope, FP32
+   * - 25
+     - [31:0]
+     - FP_RES_SCALE
+     - FP16 layers: residual scale, FP32
+   * - 26
+     - [15:0], [31:16]
+     - IN_BASE0, IN_BASE1
+     - scratchpad word addresses of the IN regions
+   * - 27
+     - [15:0], [31:16]
+     - IN_RP, IN_PP
+     - IN row and plane pitch in words
+   * - 28
+     - [15:0], [31:16]
+     - RES_BASE0, RES_BASE1
+     - RES regions
+   * - 29
+     - [15:0], [31:16]
+     - RES_RP, RES_PP
+     - RES pitches in words
+   * - 30
+     - [15:0], [31:16]
+     - OUT_BASE0, OUT_BASE1
+     - OUT regions
+   * - 31
+     - [15:0], [31:16]
+     - OUT_RP, OUT_PP
+     - OUT pitches in words
+
+With SRC_SPAD set, IN_ADDR[19:0] is the scratchpad byte address of the input
+tensor and IN_ROW_PITCH and IN_PLANE_PITCH are scratchpad byte pitches; all
+three must be multiples of 16. DST_SPAD does the same for OUT_ADDR and the
+OUT pitches. The tensor layout in the scratchpad is the memory layout below.
+
+Derived sizes
+~~~~~~~~~~~~~
+
+The kernel size K is 3 in the 3x3 modes (direct, both Winograd modes,
+depthwise) and 1 in 1x1 and matrix multiply. S is 2 with STRIDE2, else 1, and
+P is 1 with PAD, else 0.
+
+.. list-table:: Derived sizes
+   :header-rows: 1
+
+   * - Name
+     - Value
+   * - OUT_W, OUT_H
+     - floor((IN_W + 2P - K)/S) + 1, likewise for the height
+   * - IB, OB
+     - ceil(IN_C/8), ceil(OUT_C/8) channel blocks
+   * - TW x TH
+     - tile: 16 x 1 in direct, depthwise, 1x1 and matrix multiply; 2 x 2 in F(2x2); 4 x 4 in F(4x4)
+   * - TC, TR
+     - ceil(OUT_W/TW) tile columns, ceil(OUT_H/TH) tile rows; with pooling in a direct mode TR is rounded up to even
+   * - PW, PH
+     - pooled size floor(OUT_W/2) x floor(OUT_H/2)
+   * - pair bytes
+     - bytes of one (output block, input block) weight block: 576 (3x3 INT8), 64 (1x1 INT8), 96 (depthwise INT8), doubled in FP16
+   * - band input rows
+     - (BAND_ROWS*TH - 1)*S + K
+   * - band input columns
+     - (TC*TW - 1)*S + K
+   * - words per row
+     - ceil(pixels/2) in INT8, pixels in FP16
+
+Descriptor checks
+~~~~~~~~~~~~~~~~~
+
+The tiler checks each descriptor before it issues any of its tasks. The
+first failing check in the order below is reported as error code 7 with its
+number in ERR_CODE[15:8]. An invalid descriptor is an error like any other
+(see Errors): older descriptors complete, and the engine halts at it.
+
+.. list-table:: Checks
+   :header-rows: 1
+
+   * - Number
+     - Name
+     - The descriptor is invalid when
+   * - 1
+     - MODE
+     - MODE is 6 or more
+   * - 2
+     - FMT_MODE
+     - F(4x4) with INT8
+   * - 3
+     - STRIDE_MODE
+     - STRIDE2 with either Winograd mode or with matrix multiply
+   * - 4
+     - PAD_MODE
+     - PAD with 1x1 or matrix multiply
+   * - 5
+     - POOL
+     - POOL is 3, or pooling with OUT_W or OUT_H below 2
+   * - 6
+     - SIZE
+     - IN_W or IN_H is 0 or above 4,096, OUT_W or OUT_H is below 1, or matrix multiply with IN_H other than 1
+   * - 7
+     - CHANNELS
+     - IN_C or OUT_C is 0 or above 8,192, or depthwise with IN_C other than OUT_C
+   * - 8
+     - BAND
+     - BAND_ROWS is 0, or odd with pooling in a direct mode
+   * - 9
+     - BLOCKS
+     - BLOCKS is 0, or above 32 in the resident order
+   * - 10
+     - REGION_FIT
+     - a region used by the layer runs past scratchpad word 65,535
+   * - 11
+     - OVERLAP
+     - two regions used by the layer overlap, or a scratchpad source or destination tensor overlaps one of them
+   * - 12
+     - GROUP_FIT
+     - a weight group or chunk does not fit half the weight buffer (131,072 bytes) or half the parameter buffer (256 records)
+   * - 13
+     - PITCH
+     - a region's row pitch is below its words per row, or its plane pitch below rows times row pitch while it holds more than one plane
+
+Memory formats
+--------------
+
+Activations
+~~~~~~~~~~~
+
+Activation tensors use the 8-channel blocked layout
+``[channel block][row][column][8 lanes]``. A pixel block holds the 8 lanes of
+one pixel: 8 bytes in INT8, 16 bytes in FP16 (little-endian halves). Pixel
+(x, y) of channel block cb is at
+``ADDR + cb*PLANE_PITCH + y*ROW_PITCH + x*pixel_bytes``. The base and the
+pitches may have any byte alignment. The block reads only the pixel blocks of
+the tensor, and writes exactly the pixel blocks of the output tensor, once
+each.
+
+When a channel count is not a multiple of eight, the last block has unused
+lanes. Input lanes at or beyond IN_C are ignored: their bytes in memory may
+hold anything. Output lanes at or beyond OUT_C are written as zero.
+
+Weights
+~~~~~~~
+
+Weights are stored per (output block, input block) pair, output block major:
+pair (ob, ib) starts at ``WGT_ADDR + (ob*IB + ib)*pair_bytes``. A pair block
+holds 64 kernels; kernel ``k = o*8 + i`` links output lane o to input lane i,
+and its taps are row-major (``tap = ky*3 + kx``).
+
+.. list-table:: Weight blocks
+   :header-rows: 1
+
+   * - Mode
+     - INT8 byte of weight (o, i, tap)
+     - Block bytes (INT8, FP16)
+   * - 3x3 (direct, Winograd)
+     - (o*8 + i)*9 + tap
+     - 576, 1,152
+   * - 1x1, matrix multiply
+     - o*8 + i
+     - 64, 128
+   * - depthwise
+     - o*9 + tap, then zeros
+     - 96, 160
+
+A depthwise layer has one block per channel block, at
+``WGT_ADDR + cb*pair_bytes``. In FP16 every byte offset doubles and each
+weight is a little-endian FP16 value. INT8 weights are signed and
+symmetric (no zero point). Weights of input lanes at or beyond IN_C are
+ignored.
+
+Parameter records
+~~~~~~~~~~~~~~~~~
+
+Output channel o has a 16-byte record at ``PAR_ADDR + 16*o``.
+
+.. list-table:: Parameter record
+   :header-rows: 1
+
+   * - Bytes
+     - INT8 layer
+     - FP16 layer
+   * - 0 to 3
+     - bias, int32
+     - bias, FP32
+   * - 4 to 7
+     - multiplier, int32
+     - scale, FP32
+   * - 8
+     - shift, 0 to 63 in bits 5:0
+     - zero
+   * - 9 to 15
+     - zero
+     - zero
+
+Scratchpad
+----------
+
+The activation scratchpad holds 65,536 words of 128 bits (1 MiB). Word ``a``
+sits in bank ``a mod 16``. A word holds two horizontally adjacent INT8 pixel
+blocks (even pixel in bytes 0 to 7) or one FP16 pixel block.
+
+Each layer uses up to six regions of the scratchpad: IN0, IN1, RES0, RES1,
+OUT0 and OUT1, each with its base from the descriptor and the row and plane
+pitch of its kind, in words. Pixel (x, y) of plane p of a region is in word
+``base + p*plane_pitch + y*row_pitch + (x >> 1)`` in INT8 and
+``base + p*plane_pitch + y*row_pitch + x`` in FP16. A region's extent runs
+from its base to its last used word. The RES regions are used only with RES
+set.
+
+.. list-table:: Region shapes
+   :header-rows: 1
+
+   * - Region
+     - Planes
+     - Rows
+     - Pixels per row
+   * - IN
+     - IB (resident); min(BLOCKS, IB) (streaming)
+     - band input rows
+     - band input columns
+   * - RES
+     - BLOCKS (resident); OB (streaming)
+     - BAND_ROWS*TH
+     - TC*TW
+   * - OUT
+     - BLOCKS (resident); OB (streaming)
+     - BAND_ROWS*TH, halved with pooling
+     - TC*TW, halved with pooling
+
+Depthwise layers hold BLOCKS planes in IN as well (resident order).
+
+A row pitch of 4 modulo 16 words makes the Winograd and direct windows
+conflict-free across the banks. Other pitches are legal; bank conflicts cost
+cycles, never data.
+
+Resident tensors
+~~~~~~~~~~~~~~~~
+
+A layer with DST_SPAD set stores its output into a tensor in the scratchpad
+instead of memory, in the memory layout, at the byte address OUT_ADDR[19:0]
+with the OUT pitches. It writes whole words, so with an odd INT8 output width
+the last word of each row also holds a zero pixel block. A later layer with
+SRC_SPAD set reads such a tensor as its input, with the same padding as from
+memory. The later layer must set FENCE. A resident tensor must not overlap
+any region of a layer that runs while it is in use.
+
+Layer execution
+---------------
+
+Tiles and bands
+~~~~~~~~~~~~~~~
+
+The output is cut into tiles of TW x TH pixels and the tile rows into bands
+of BAND_ROWS tile rows (the last band may be shorter). Band b covers output
+rows from ``b*BAND_ROWS*TH``. Its input rows start at image row
+``b*BAND_ROWS*TH*S - P`` and its input columns at image column ``-P``;
+the input band covers whole tiles, so partial right and bottom tiles are
+computed in full from padding. Pixels outside the image read as the padding
+value: ZP_IN in every byte in INT8, +0.0 in FP16. Pad-only rows cost no AXI
+read.
+
+.. list-table:: Tiles per mode
+   :header-rows: 1
+
+   * - Mode
+     - Formats
+     - Tile
+     - Passes per (output block, input block)
+     - Batch
+   * - F(2x2,3x3)
+     - INT8, FP16
+     - 2x2 output from 4x4 input, 16 positions
+     - 1
+     - 64
+   * - F(4x4,3x3)
+     - FP16
+     - 4x4 output from 6x6 input, 36 positions in rounds of 16, 16 and 4
+     - 3
+     - 16
+   * - direct 3x3, stride 1 or 2
+     - INT8, FP16
+     - 16 output pixels of one row
+     - 9
+     - 64
+   * - depthwise 3x3, stride 1 or 2
+     - INT8, FP16
+     - 16 output pixels of one row
+     - 9 (only ib = ob)
+     - 64
+   * - 1x1, stride 1 or 2; matrix multiply
+     - INT8, FP16
+     - 16 output pixels of one row
+     - 1
+     - 64
+
+A matrix multiply of an M x IN_C matrix by an IN_C x OUT_C matrix is a 1x1
+layer on a one-row tensor of width M.
+
+Batches
+~~~~~~~
+
+The tiles of a band are computed in batches of at most 64 (16 in F(4x4)).
+If a tile row holds no more tiles than that, a batch is as many whole tile
+rows as fit; otherwise a batch is a segment of one row of at most that many
+tiles. Batches never cross a band and always start at an even tile column.
+With pooling in a direct mode, batches hold complete pairs of tile rows, or
+segments of up to 32 tile columns across both rows of a pair, and the tiles
+come in the order (y, c), (y+1, c), (y, c+1), (y+1, c+1) and so on, so each
+pooling window is complete in two consecutive tiles.
+
+Loop orders
+~~~~~~~~~~~
+
+In the resident order (STREAM clear) the output blocks are split into weight
+groups of BLOCKS blocks. For each group the weights of all its pairs and its
+parameter records are loaded once. For each band the input band (every input
+block) and, with RES, the residual band of the group's channels are loaded;
+each batch is computed for each output block of the group; then the band's
+output is stored.
+
+In the streaming order (STREAM set) the input blocks are split into chunks of
+BLOCKS blocks. For each band, batch and output block, each chunk loads its
+weights and the batch's input rows of its input blocks, and the accumulated
+sums carry from chunk to chunk. The band's output, every output block, is
+stored after its last batch. The streaming order places layers whose weights
+or input band do not fit the resident order, at the cost of loading the
+input once per output block.
+
+Loads, computation and stores of neighbouring bands and layers overlap. The
+block keeps every region's data intact while a unit still needs it: a load
+never overwrites a region that compute, post-processing or a store still
+reads.
+
+Output writes
+~~~~~~~~~~~~~
+
+Each band's store writes the output rows of the band that lie inside the
+image, columns 0 to OUT_W - 1 (PW and PH with pooling), for the channel
+blocks of the group. Every output pixel block of the layer is written to
+memory exactly once. Partial tiles, outputs of width or height one and
+channel counts that are not multiples of eight are covered by the same rule.
+
+Numerics
+--------
+
+INT8 pipeline
+~~~~~~~~~~~~~
+
+INT8 results are exact and defined bit for bit. For each output pixel and
+output channel o the block computes, in this order:
+
+#. ``acc``: the sum over every tap and every input lane below IN_C of
+   ``w * x``, where x is the raw signed input byte (padding pixels hold
+   ZP_IN) and w the signed weight.
+#. ``t = sat32(acc - ZP_IN * wsum[o] + bias[o])``, where ``wsum[o]`` is the
+   sum of channel o's raw weights over every tap and every input lane below
+   IN_C (depthwise: its own kernel). Because padding holds the zero point,
+   this equals the sum of ``w * (x - ZP_IN)`` over the window.
+#. ``y = sat32((t * mult[o] + round(shift)) >>> shift)``: a 64-bit product,
+   ``round(s) = 2^(s-1)`` for s above 0 and 0 for s = 0, and an arithmetic
+   shift right by shift[o].
+#. With RES set: ``r = (res - ZP_RES) * RES_MULT``, ``y = sat32(y + ((r +
+   round(RES_SHIFT)) >>> RES_SHIFT))``, where res is the residual byte of the
+   same pixel and channel (before pooling).
+#. Activation. ReLU: ``y = max(y, 0)``. ReLU6: ``y = min(max(y, 0),
+   RELU6_MAX)``. Leaky ReLU: for y below 0,
+   ``y = sat32((y * LEAKY_MULT + round(LEAKY_SHIFT)) >>> LEAKY_SHIFT)``.
+#. ``q = sat8(y + ZP_OUT)``.
+#. Pooling over each 2x2 window of q: max, or average
+   ``(q0 + q1 + q2 + q3 + 2) >>> 2``.
+
+``sat32`` and ``sat8`` clamp to the signed 32-bit and 8-bit ranges, and
+``>>>`` is an arithmetic shift (rounding half up).
+
+Winograd F(2x2,3x3) in INT8 uses 2G in place of G, so every transformed
+weight is an integer:
+
+.. code-block:: text
+
+   B^T = [ 1  0 -1  0 ]    2G = [ 2  0  0 ]    A^T = [ 1  1  1  0 ]
+         [ 0  1  1  0 ]         [ 1  1  1 ]          [ 0  1 -1 -1 ]
+         [ 0 -1  1  0 ]         [ 1 -1  1 ]
+         [ 0  1  0 -1 ]         [ 0  0  2 ]
+
+``U = (2G) g (2G)^T`` and ``V = B^T d B`` (d the raw input tile) are
+multiplied element by element, summed over the input channels, and the
+output transform ``A^T M A`` divided by 4 gives exactly step 1 above. INT8
+Winograd output is therefore bit-identical to INT8 direct output.
+
+Accumulator bound
+~~~~~~~~~~~~~~~~~
+
+With ``|w|, |x| <= 128``:
+
+- Direct: a product is at most 2^14, and a layer of 8,192 input channels sums
+  73,728 of them: at most 2^30.2.
+- F(2x2): ``|U| <= 128 * 3 * 3 = 1,152`` (12 bits signed) because each row of
+  2G sums to at most 3 in magnitude; ``|V| <= 4 * 128 = 512`` (10 bits
+  signed). A product is at most 589,824 (2^19.2), and 8,192 channels sum to
+  at most 2^32.2.
+- The 36-bit accumulator holds 2^35, so neither overflows. Each output of
+  ``A^T M A`` sums at most 9 accumulator entries: at most 2^35.4, inside the
+  38 bits of the output transform. The division by 4 is exact.
+- Step 2 can exceed 32 bits (``ZP_IN * wsum`` reaches 2^30.2 and the bias
+  2^31) and saturates.
+
+FP16
+~~~~
+
+FP16 layers take IEEE binary16 inputs and weights, compute in IEEE binary32
+with round-to-nearest-even (RNE) at each point named below, keep subnormals
+everywhere (no flush to zero) and write binary16 outputs.
+
+#. Transformed operands. In Winograd modes the input transform ``B^T d B``
+   and the kernel transform ``G g G^T`` are computed in FP32: first the
+   columns (``B^T d``, ``G g``), then the rows. Each element is the sum of its
+   terms in increasing index order, each term ``c * value`` rounded to FP32
+   (exact for c = ±1, ±2, ±4), each addition rounded to FP32. The entries of
+   G are the FP32 values nearest to their fractions. Transformed operands are
+   FP32, so they carry an 8-bit exponent and a 24-bit significand. In direct
+   modes the operands are the FP16 values themselves.
+#. Products are exact: each FP16 lane uses four 12x12 cells as one 24x24
+   significand multiplier.
+#. Accumulation. In each cycle an output channel takes the products of two
+   input lanes (0 and 1, then 2 and 3, 4 and 5, 6 and 7): their exact sum is
+   rounded once to FP32 and added to the FP32 accumulator with one rounding.
+   Passes follow the loop order (input block, then tap or position round).
+#. The output transform ``A^T M A`` is computed in FP32 like step 1.
+#. Post-processing: ``t = RNE32(acc + bias)``, ``t = RNE32(t * scale)``; with
+   RES, ``t = RNE32(t + RNE32(res * FP_RES_SCALE))``; ReLU gives
+   ``t > 0 ? t : +0``, ReLU6 clips that at 6.0, leaky ReLU gives
+   ``t < 0 ? RNE32(t * FP_LEAKY) : t``; the output is ``RNE16(t)`` with
+   overflow to infinity.
+#. Pooling on the FP16 outputs: max (a NaN in the window gives NaN; -0 is
+   below +0), or average
+   ``RNE16(RNE32(RNE32(a + b) + RNE32(c + d)) * 0.25)``.
+
+F(4x4,3x3) uses the matrices from the interpolation points 0, 1, -1, 2, -2
+and infinity:
+
+.. code-block:: text
+
+   B^T = [ 4  0 -5  0  1  0 ]   G = [  1/4     0     0   ]   A^T = [ 1  1  1  1  1  0 ]
+         [ 0 -4 -4  1  1  0 ]       [ -1/6  -1/6  -1/6  ]         [ 0  1 -1  2 -2  0 ]
+         [ 0  4 -4 -1  1  0 ]       [ -1/6   1/6  -1/6  ]         [ 0  1  1  4  4  0 ]
+         [ 0 -2 -1  2  1  0 ]       [  1/24  1/12  1/6  ]         [ 0  1 -1  8 -8  1 ]
+         [ 0  2 -1 -2  1  0 ]       [  1/24 -1/12  1/6  ]
+         [ 0  4  0 -5  0  1 ]       [   0     0     1   ]
+
+Special values. A NaN input or weight gives NaN at every output whose
+computation reads it; a NaN output is written as 0x7E00. In direct modes an
+infinite input gives an infinity, or NaN where it meets a zero weight or an
+opposite infinity. In Winograd modes the transforms add and subtract
+neighbouring pixels, so an infinite input can give NaN at any output of a
+tile whose input window holds it, where direct mode gives an infinity.
+Depthwise layers force every product between different lanes to +0 whatever
+its operands, so a special value in one channel never reaches another.
+
+The FP16 Winograd modes meet these accuracy bounds against a float64 direct
+convolution of the same inputs, on uniform random layers: the largest
+absolute error divided by the sum of the absolute products over the
+receptive field stays below 2^-9 for F(2x2,3x3) and below 2^-7 for
+F(4x4,3x3).
+
+AXI4 master
+-----------
+
+.. list-table:: AXI behaviour
+   :header-rows: 1
+
+   * - Item
+     - Rule
+   * - Bursts
+     - INCR only, AxSIZE 5 (32 bytes), AxLEN 0 to 15, start address aligned to 32 bytes, never across a 4 KiB boundary
+   * - Other fields
+     - AxLOCK 0, AxCACHE 0b0011, AxPROT 0b000
+   * - IDs
+     - ARID is the read slot, 0 to 15; AWID is the write slot, 0 to 7; an ID is reused only after its burst has completed
+   * - Outstanding
+     - at most 16 read bursts and 8 write bursts
+   * - Read data
+     - beats of different IDs may arrive in any order and interleaved; beats of one ID in order. RREADY is high outside reset
+   * - Write data
+     - W beats follow the order of the AW handshakes; a burst's first W beat is presented only after its AW handshake. WSTRB is all ones except on the partial first and last beats of a run of bytes; bytes outside the moved data are never strobed
+   * - Write responses
+     - in any order; BREADY is high outside reset
+   * - Reads of extra bytes
+     - a read covers whole aligned beats, so it may read bytes next to the tensor inside the same 32-byte beat
+   * - Responses
+     - OKAY and EXOKAY succeed; SLVERR and DECERR are errors. Every beat of an erroring read burst is still accepted
+   * - Ordering
+     - the block orders its own reads and writes only through the fence: a layer that reads what an earlier layer wrote must set FENCE
+
+Interrupts
+----------
+
+``o_irq_done`` is ``(DONE & DONE_EN) | (ABORT_DONE & ABORT_DONE_EN)`` and
+``o_irq_error`` is ``ERROR & ERROR_EN``, from IRQ_STATUS and IRQ_ENABLE. Both
+are levels; clear them by writing ones to IRQ_STATUS.
+
+Errors
+------
+
+An error is an SLVERR or DECERR response to a burst, on a load, a store or a
+descriptor fetch, or an invalid descriptor. Each error belongs to the
+descriptor whose task or fetch it was.
+
+- The error of the oldest failing descriptor is the one recorded in
+  ERR_CODE, ERR_INDEX and ERR_ADDR. Until the engine halts, an error of an
+  older descriptor replaces the recorded one. Among errors of one descriptor
+  the first is kept. When two errors arrive in one cycle, the older
+  descriptor's wins, and for one descriptor a read error wins over a write
+  error.
+- Descriptors older than the failing one run to completion, with their
+  interrupts.
+- The failing descriptor and every younger one issue no new burst and no new
+  task. Their issued bursts drain as in an abort.
+- When every older descriptor has completed and every issued burst has its
+  response, the engine halts: STATUS.HALTED and IRQ_STATUS.ERROR are set and
+  CONS_IDX stays at the failing descriptor.
+- While halted, CTRL.ERR_CLEAR resumes at CONS_IDX, so the failing
+  descriptor is fetched again (you can rewrite it first). CTRL.ABORT instead
+  discards it and every younger one. ERR_CODE, ERR_INDEX and ERR_ADDR keep
+  their values until the next error.
+
+A descriptor younger than one that has failed never reports an error of its
+own. An error that meets an older descriptor's store is thus reported against
+the descriptor it belongs to, never lost.
+
+Abort
+-----
+
+Writing CTRL.ABORT sets STATUS.ABORTING. The block then issues no new burst;
+every issued write burst gets all its beats and its response; every read
+beat is accepted and dropped; queues, scoreboard and pipelines clear. When
+nothing is outstanding, CONS_IDX takes the value of PROD_IDX, ABORTING and
+HALTED clear and IRQ_STATUS.ABORT_DONE is set. The engine is then idle and
+fetches the next descriptor that you queue. Memory written by the aborted
+layers is undefined. Write PROD_IDX only after the abort has finished:
+descriptors queued while it runs are discarded with the rest.
+
+A descriptor whose completion falls in the cycle of the ABORT write completes
+normally (CONS_IDX advances and DONE is set if flagged). No descriptor
+completes after that cycle.
+
+Where requests meet
+-------------------
+
+.. list-table:: Concurrent requests
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - APB write and hardware update of one register in one cycle
+     - as in Simultaneous updates above
+   * - EVENT_SET and a descriptor waiting on that flag
+     - the descriptor starts in the next cycle at the earliest and consumes the flag
+   * - EVENT_CLR of a flag that a completing descriptor sets
+     - the flag stays set
+   * - ABORT in the cycle a descriptor completes
+     - the descriptor completes; every later one is aborted
+   * - Errors on two bursts in one cycle
+     - the older descriptor's error is recorded; for one descriptor the read error
+   * - Error on a younger descriptor while an older one stores
+     - the older one completes; if it fails later, its error replaces the younger one's and the engine halts at the older one
+   * - A new layer whose regions overlap an older layer's
+     - the new layer's first task waits until no queued or running task of an older layer uses an overlapping region; resident tensors count as regions
+   * - A layer that reads memory an older layer writes
+     - defined only with FENCE set on the reader
+   * - Two units on one scratchpad bank in one cycle
+     - one is granted; the order is free and costs cycles, never data
+   * - PROD_IDX written during an abort
+     - discarded when the abort ends
