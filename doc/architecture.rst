@@ -1,0 +1,173 @@
+Polder-NPU microarchitecture
+===========================
+
+Polder-NPU is built from nine units around three in-order task queues. The
+command processor fetches descriptors and hands them to the tiler. The tiler
+turns each layer into loads, compute tasks and stores. A scoreboard of ten
+region slots lets the load of the next band, the computation of this band and
+the store of the previous band run at the same time without one unit touching
+data that another still owns. Compute is weight-stationary: a weight set stays
+in the array for a whole batch of up to 64 tiles while the tiles stream
+through at one a cycle.
+
+.. code-block:: text
+
+    APB4 --> pnp_cmd --descriptor--> pnp_seq (tiler, sequencer, scoreboard)
+               |  ^                    | loads, stores        | steps, weight requests, jobs
+        fetch  v  | beats              v                      v
+    AXI4 <--> pnp_dma <-----------> pnp_spad (16 banks, weight and parameter buffers)
+                                     | windows     | raw kernels     ^ outputs, residual
+                                     v             v                 |
+                                   pnp_itx --V--> pnp_mac <--U-- pnp_ktx
+                                                    | 128 partial sums a cycle
+                                                    v
+                                                 pnp_acc --4 pixels x 8 lanes--> pnp_vpu
+
+The shared types live in ``pnp_pkg``: the decoded descriptor, the DMA task,
+the array step, the weight request and the drain job and beat. Every unit
+connects to its neighbours only through these types, so each can be tested
+alone against models of the others.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+   * - ``pnp_cmd``
+     - APB registers, ring fetch with one descriptor prefetched, fence and event waits, completion and error bookkeeping, abort control, counters
+   * - ``pnp_dma``
+     - AXI read engine (16 slots, 8 KiB read buffer, in-order retirement through one byte realigner with pad insertion), write engine (8 slots, staged bursts, strobes), descriptor fetch, error capture
+   * - ``pnp_spad``
+     - 16 single-ported activation banks with per-bank arbitration, the weight buffer (two halves, even and odd banks) and the parameter buffer
+   * - ``pnp_seq``
+     - descriptor checks, loop nest, task queues, compute sequencer, scoreboard, cross-layer region wait
+   * - ``pnp_itx``
+     - column-window line buffer, im2col windows, B^T d B, lane masking
+   * - ``pnp_ktx``
+     - weight-set extraction and (2G) g (2G)^T, shadow-set writes, weight sums for the zero-point term
+   * - ``pnp_mac``
+     - 16 groups of 8x8 multipliers with two stages, double-buffered weight registers, adder trees
+   * - ``pnp_acc``
+     - two accumulator buffers with one read-modify-write a cycle, drain, A^T M A
+   * - ``pnp_vpu``
+     - zero-point term, bias, requantization, residual, activation, output zero point, pooling, writes to the OUT region
+
+Flow of one layer
+-----------------
+
+The command processor hands a decoded descriptor to the tiler once its fence
+and event waits are met. The tiler checks it, then walks the loop nest of the
+interface specification and pushes tasks into four queues:
+
+- loads (DMA read engine): input bands with their padding box, residual
+  bands, weight groups or chunks, parameter records;
+- stores (DMA write engine): the band's output box, clipped to the image;
+- weight requests (kernel transform): one per pass;
+- steps (input transform): one per tile and pass, with idle steps that pad
+  short passes.
+
+A drain job per accumulation goes to the accumulator, which hands it to the
+post-processing with the first beat of the drain.
+
+The head of each queue waits on the scoreboard until its slots are in the
+right state. The load of band b+1 fills IN[(b+1) mod 2] while band b computes
+from IN[b mod 2] and the store of band b-1 reads OUT[(b-1) mod 2].
+
+Scoreboard
+----------
+
+.. list-table:: Slots
+   :header-rows: 1
+
+   * - Slots
+     - States in order
+   * - IN0, IN1, RES0, RES1, WGT0, WGT1, PAR0, PAR1
+     - FREE, DMA (loading), READY, USER (compute; post-processing for RES and PAR), FREE after the last task that uses it
+   * - OUT0, OUT1
+     - FREE, USER (drain writes), READY (full) after the last drain write of the band, DMA (storing), FREE after the store's last scratchpad read
+
+The parameter halves have their own slots. In the resident order a group's
+parameters are freed after the group's last drain; in the streaming order
+each output block's parameters alternate between the halves and are freed
+after that block's drain. So a load of the next block's parameters can never
+overwrite records that a drain still reads.
+
+Each queue is in order and the tiler emits tasks in program order with one
+band of lookahead, so every wait is on a task that is earlier in another
+queue, and the queues cannot deadlock.
+
+A new layer's first task waits until no queued or running task of an older
+layer uses a region that overlaps one of the new layer's regions. A slot that
+is FREE but still has a queued user (for example an OUT slot whose next band
+has not started to drain) counts as in use, so a later layer cannot load into
+a region that an older layer is about to write.
+
+Compute pipeline
+----------------
+
+.. code-block:: text
+
+   seq --step--> itx (fetch, window, B^T d B) --V + step--> mac (2 stages, tree) --P + step--> acc (RMW)
+    |                                                          ^
+    +--weight request--> ktx (read, transform) --shadow set----+
+
+The kernel transform fills the shadow weight set of every group while the
+active set serves the current pass. The first step of the next pass carries
+the swap, so a weight register changes exactly at the tile boundary in each
+pipeline stage. The array has a fixed latency (``MAC_LAT``), and the
+accumulator does one read-modify-write of one row (16 positions by 8 lanes) a
+cycle. Two steps to one row are at least ``ACC_RMW_LAT`` steps apart, which
+the sequencer guarantees by padding short passes with idle steps.
+
+When the last step of an accumulation has been written, the buffer drains
+one row a cycle while the other buffer accumulates. In direct modes a row is
+16 pixels and gives four beats of 4 pixels by 8 lanes; in F(2x2) a row is one
+tile and the output transform gives one beat of 2x2 pixels. The
+post-processing takes one beat a cycle. If a drain is still running when the
+other buffer completes, the sequencer holds the next accumulation's first
+step.
+
+Scratchpad
+----------
+
+Each of the 16 activation banks grants one access a cycle. Requesters
+present per-lane requests with a word address; the grant is combinational and
+read data arrives a fixed two cycles later. The input transform wins ties,
+and an aging counter per lane of the other requesters bounds their wait.
+
+The weight buffer has one bank pair per half. The DMA writes one half while
+the kernel transform reads two consecutive words of the other. The
+parameter buffer is a one-read one-write memory per half.
+
+All memories sit behind ``pnp_ram_1p`` and ``pnp_ram_2p``, whose behavioural
+models are used in simulation. Synthesis maps them to the ASAP7 macros.
+
+DMA
+---
+
+The read engine takes descriptor fetches ahead of load tasks. Each burst
+takes one of 16 read slots of 512 bytes at issue, and its ARID is the slot
+number, so the slave may answer in any order and interleave beats. Completed
+bursts retire in issue order through one byte realigner, which shifts the
+bytes to the destination's alignment, inserts pad pixels for columns and rows
+outside the image and writes whole words. The write engine reads whole words
+from the OUT region, shifts them to the destination bytes and stages a burst
+before it issues AW, so W never waits on the scratchpad once a burst is
+issued.
+
+Errors, abort and reset
+-----------------------
+
+The DMA reports each SLVERR or DECERR with the descriptor index of its task.
+The command processor keeps the error of the oldest failing descriptor and
+drives a drop index: units issue nothing more for that descriptor or any
+younger one, finish what they issued, and report idle. Once every older
+descriptor has completed, the command processor halts and pulses a clear
+that returns queues, scoreboard and pipelines to their reset state. Abort
+uses the same drain and clear for every descriptor.
+
+There is one clock and one synchronous reset. The AXI port is reset with the
+block.

@@ -1,0 +1,98 @@
+Design review findings
+======================
+
+The plan was reviewed twice before design work by reviewers who had only the
+requirements and the plan, each working concrete cases through it. This table
+keeps every finding that held: the failing case, its severity, the fix now in
+the design or the reason for none, and the test or run that covers it. A
+test that is not written yet is marked so and listed in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 10 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - FP16 F(4x4): only position round 0 of a batch's first pass writes its rows, so rounds 1 and 2 add to old sums or reset garbage
+     - data corruption
+     - write or add is decided per accumulator row: the first pass that reaches a row writes it
+     - not yet written (F(4x4) layer with several batches and output blocks from random RAM contents)
+   * - 2
+     - FP16 Winograd with transformed operands rounded to FP16 misses the accuracy bounds (2^-5.8 in F(4x4) at 3 channels, 2^-8.3 in F(2x2) at 1 channel)
+     - target miss
+     - transformed operands are FP32 (8-bit exponent, 24-bit significand); four cells form one exact 24x24 multiplier per lane
+     - not yet written (accuracy runs at 1, 3, 8 and 64 input channels)
+   * - 3
+     - FP16 F(4x4) with finite inputs of magnitude 700: a transformed value of 70,000 overflows FP16
+     - data corruption
+     - as 2: the FP32 operand holds it
+     - not yet written (largest finite FP16 inputs)
+   * - 4
+     - streaming chunks: block 1's first chunk waits for WGT0, which the same batch task still holds
+     - hang
+     - one compute task per batch, output block and chunk, each the last use of its WGT and IN slots; the accumulator carries between them
+     - seq unit bench, streaming shapes; top-level streaming case
+   * - 5
+     - 3x3 layers of 4,096 to 8,192 input channels need 0.75 to 2 MiB for one band, and narrow rows waste whole lines
+     - layer rejected
+     - word-granular pitches from the descriptor; the streaming order chunks the band's input blocks
+     - top-level 8,192-channel 3x3 and 1x1 cases
+   * - 6
+     - descriptor 6's prefetch gets DECERR while descriptor 5 stores its last band; an abort-like clear drops 5's store
+     - data corruption
+     - older descriptors complete; the failing one and younger ones issue nothing more and drain; CONS_IDX stays at the failing one
+     - cmd unit bench; top-level fetch-error case
+   * - 7
+     - reset in mid-traffic without resetting the AXI slave: old read data is taken as the next descriptor
+     - data corruption
+     - the AXI port is in the block's reset domain and the slave port is reset with it; abort, idle, then reset stops the block without resetting the interconnect
+     - top-level reset case; DMA bench reset in mid-traffic
+   * - 8
+     - INT8 F(2x2) with pooling and 7 tiles a row: tiles (0,6) and (1,0) were paired into one word
+     - data corruption
+     - pooled pixels pair by tile-column parity within a row; an even last tile writes a padded word
+     - vpu unit bench (odd tile counts); top-level pooling cases
+   * - 9
+     - 7x7x2,048 to 512 F(2x2): parameters inside a weight half push two 1x1 blocks of 8,192 channels over
+     - target miss
+     - word-granular rows; parameters in their own buffer
+     - not yet written (narrow deep layer, array-busy figure)
+   * - 10
+     - 1x1 INT8 with 16 input channels: 192-cycle passes against a 256-cycle drain
+     - throughput, no target
+     - none: a wider post-processing costs 32 more 32x32 multipliers and no figure asks for it; the limit is documented
+     - not yet written (1x1 run with 16 input channels)
+   * - 11
+     - an FP16 layer followed by an INT8 layer: 2-stage INT8 results meet the last 4-stage FP16 results in the accumulator
+     - data corruption
+     - one latency into the accumulator, or the sequencer empties the array at a format change
+     - not yet written (FP16 then INT8 without fence)
+   * - 12
+     - layer B loads into a region that layer A's OUT slot will still be written to: the slot was FREE between bands, so B's region check passed once and was never repeated
+     - data corruption
+     - a region counts as in use until the last queued or running task of the older layer that uses it has finished; the new layer's first task waits for that
+     - seq unit bench, overlapping back-to-back layers
+   * - 13
+     - streaming order: block 1's parameters overwrite block 0's while block 0's last chunk still computes, so block 0 is requantized with block 1's records
+     - data corruption
+     - the parameter halves have their own slots, alternating per output block (streaming) or weight group (resident), freed after the last drain that reads them
+     - seq unit bench (slot order); top-level streaming case with two output blocks and per-channel parameters
+   * - 14
+     - direct 3x3 with pooling and 40 or 7 tiles a row: batches of whole rows split the row pairs of pooling windows
+     - data corruption
+     - pooled direct batches hold complete row pairs, or segments of up to 32 columns across both rows, in pair order
+     - seq unit bench; top-level pooling cases with 5, 7 and 13 tiles a row
+   * - 15
+     - descriptor 6 fails first, then older descriptor 5's write fails; only 6 is reported and 5 is taken as complete
+     - data corruption
+     - until the halt an older descriptor's error replaces the recorded one; the halt waits for every older response
+     - cmd unit bench (younger then older error)
+   * - 16
+     - FP16 depthwise with a diagonal weight set: infinity times an off-diagonal zero is NaN and spreads to all eight channels
+     - data corruption
+     - off-diagonal products are forced to +0 in depthwise mode; the model computes each channel alone
+     - not yet written (FP16 depthwise with an infinite input)
