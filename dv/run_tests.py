@@ -11,7 +11,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 PASS_MARK = "TEST PASSED"
-FAIL_MARKS = ("TEST FAILED", "Error", "error:", "Assertion failed", "ASSERT", "$fatal")
+FAIL_MARKS = ("TEST FAILED", "ERROR", "FATAL", "Error", "error:", "Assertion failed", "$fatal")
 
 
 def read_lists(pattern):

@@ -1,0 +1,118 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults for the mutant table.
+
+Lines are drawn with shuf from a committed random source, half from control
+lines and half from data lines, across the units named on the command line.
+Each drawn line gets the first operator of a fixed list that applies to it.
+New draws only add rows; existing rows are kept as they are.
+"""
+import argparse
+import csv
+import os
+import re
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+SEED = os.path.join(ROOT, "dv", "mutants", "seed.bin")
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
+
+# Fixed operator list: (name, pattern, replacement), tried in this order
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-le", r"(?<![<])<(?![<=])", "<="),
+    ("ge-to-gt", r">=", ">"),
+    ("plus-to-minus", r"(?<![+])\+(?![+:])", "-"),
+    ("minus-to-plus", r"(?<![-])-(?![-:>])", "+"),
+    ("not-removed", r"!(?!=)", ""),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("bitand-to-or", r"(?<![&])&(?![&])", "|"),
+    ("bitor-to-and", r"(?<![|])\|(?![|])", "&"),
+]
+
+CONTROL = re.compile(r"valid|ready|state|gnt|grant|\bif\b|count|cnt|done|last|full|empty|idle|busy|slot|abort|drop|err")
+SKIP = re.compile(r"^\s*(//|assert|assume|cover|\$|`|import|module|endmodule|localparam|parameter|typedef|input|output|logic\b|wire\b|genvar|function|endfunction|end\b|begin\b|case\b|endcase|default|else\s*begin|\)|\()")
+
+
+def eligible(unit_files):
+    """Return (file, line number, text, kind, operator) for lines a fault applies to."""
+    out = []
+    for path in unit_files:
+        in_assert = False
+        for number, text in enumerate(open(os.path.join(ROOT, path)), 1):
+            body = text.split("//", 1)[0]
+            if re.search(r"\b(assert|assume|cover)\s+property|`ifndef SYNTHESIS|_a\s*:", body):
+                in_assert = True
+            if in_assert:
+                if ";" in body:
+                    in_assert = False
+                continue
+            if not body.strip() or SKIP.match(body) or "<=" not in body and "=" not in body and "if" not in body:
+                continue
+            rhs = body.split("<=", 1)[1] if "<=" in body and "if" not in body else body
+            for name, pattern, repl in OPERATORS:
+                if re.search(pattern, rhs):
+                    kind = "control" if CONTROL.search(body) else "data"
+                    out.append((path, number, text.rstrip("\n"), kind, name))
+                    break
+    return out
+
+
+def mutate(text, operator):
+    for name, pattern, repl in OPERATORS:
+        if name == operator:
+            head, sep, tail = text.partition("<=") if ("<=" in text and "if" not in text) else ("", "", text)
+            return head + sep + re.sub(pattern, repl, tail, count=1)
+    raise KeyError(operator)
+
+
+def shuf(lines, count):
+    if not lines:
+        return []
+    proc = subprocess.run(["shuf", "-n", str(count), "--random-source=" + SEED], input="\n".join(lines) + "\n",
+                          capture_output=True, text=True, check=True)
+    return proc.stdout.splitlines()
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--unit", action="append", required=True, help="unit name and its test, as pnp_seq=seq")
+    parser.add_argument("--count", type=int, required=True, help="rows to add for these units")
+    opts = parser.parse_args()
+    rows = list(csv.DictReader(open(TABLE), delimiter="\t")) if os.path.exists(TABLE) else []
+    taken = {(r["file"], r["line"]) for r in rows}
+    units = dict(u.split("=", 1) for u in opts.unit)
+    files = {}
+    for unit in units:
+        for name in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
+            if name == unit + ".sv" or name.startswith(unit + "_"):
+                files[os.path.join("rtl", name)] = unit
+    lines = [c for c in eligible(files) if (c[0], str(c[1])) not in taken]
+    keyed = {f"{c[0]}:{c[1]}": c for c in lines}
+    half = opts.count // 2
+    picked = []
+    for kind, count in (("control", opts.count - half), ("data", half)):
+        pool = sorted(k for k, c in keyed.items() if c[3] == kind)
+        picked += shuf(pool, count)
+    next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
+    for key in picked:
+        path, number, text, kind, operator = keyed[key]
+        unit = files[path]
+        rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": path, "line": str(number), "kind": kind,
+                     "operator": operator, "old": text.strip(), "new": mutate(text, operator).strip(),
+                     "test": units[unit]})
+        next_id += 1
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t")
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"{len(picked)} rows added, {len(rows)} in the table")
+
+
+if __name__ == "__main__":
+    sys.exit(main())
