@@ -119,7 +119,7 @@ zero.
      - STATUS
      - RO
      - 0
-     - [0] BUSY: a descriptor is fetched, waiting, running or draining, or a burst is outstanding. [1] HALTED: stopped by an error. [2] ABORTING. [3] FENCE_WAIT: the next descriptor waits on its fence. [4] EVENT_WAIT: it waits on events
+     - [0] BUSY: a descriptor is fetched, waiting, running or draining, or a burst is outstanding; clear while halted, since nothing is in flight then. [1] HALTED: stopped by an error. [2] ABORTING. [3] FENCE_WAIT: the next descriptor waits on its fence. [4] EVENT_WAIT: it waits on events
    * - 0x00C
      - RING_BASE_LO
      - RW
@@ -164,12 +164,12 @@ zero.
      - EVENT_SET
      - WO
      - 
-     - [7:0] ones set the matching event flags
+     - [7:0] ones set the matching event flags; reads as zero
    * - 0x030
      - EVENT_CLR
      - WO
      - 
-     - [7:0] ones clear the matching event flags
+     - [7:0] ones clear the matching event flags; reads as zero
    * - 0x040
      - ERR_CODE
      - RO
@@ -475,7 +475,8 @@ Derived sizes
 ~~~~~~~~~~~~~
 
 The kernel size K is 3 in the 3x3 modes (direct, both Winograd modes,
-depthwise) and 1 in 1x1 and matrix multiply. S is 2 with STRIDE2, else 1, and
+depthwise) and 1 in 1x1 and matrix multiply. The direct modes are the modes
+with 16 x 1 tiles: direct 3x3, depthwise, 1x1 and matrix multiply. S is 2 with STRIDE2, else 1, and
 P is 1 with PAD, else 0.
 
 .. list-table:: Derived sizes
@@ -545,16 +546,16 @@ number in ERR_CODE[15:8]. An invalid descriptor is an error like any other
      - BLOCKS is 0, or above 32 in the resident order
    * - 10
      - REGION_FIT
-     - a region used by the layer runs past scratchpad word 65,535
+     - a region used by the layer, or a scratchpad source or destination tensor, runs past scratchpad word 65,535 (regions are sized for BAND_ROWS as given, even where it exceeds TR)
    * - 11
      - OVERLAP
      - two regions used by the layer overlap, or a scratchpad source or destination tensor overlaps one of them
    * - 12
      - GROUP_FIT
-     - a weight group or chunk does not fit half the weight buffer (131,072 bytes) or half the parameter buffer (256 records)
+     - a weight group or chunk does not fit half the weight buffer (131,072 bytes) or half the parameter buffer (256 records). In the resident order a group holds min(BLOCKS, OB) output blocks, each with IB pair blocks (one in depthwise) and 8 records. In the streaming order a chunk holds min(BLOCKS, IB) pair blocks, and the parameter half holds the 8 records of one output block
    * - 13
      - PITCH
-     - a region's row pitch is below its words per row, or its plane pitch below rows times row pitch while it holds more than one plane
+     - a region's row pitch is below its words per row (also for a region of one row), or its plane pitch below rows times row pitch while it holds more than one plane
 
 Memory formats
 --------------
@@ -756,7 +757,8 @@ each batch is computed for each output block of the group; then the band's
 output is stored.
 
 In the streaming order (STREAM set) the input blocks are split into chunks of
-BLOCKS blocks. For each band, batch and output block, each chunk loads its
+BLOCKS blocks. Depthwise layers ignore STREAM and always run in the resident
+order. For each band, batch and output block, each chunk loads its
 weights and the batch's input rows of its input blocks, and the accumulated
 sums carry from chunk to chunk. The band's output, every output block, is
 stored after its last batch. The streaming order places layers whose weights
@@ -795,7 +797,8 @@ output channel o the block computes, in this order:
    this equals the sum of ``w * (x - ZP_IN)`` over the window.
 #. ``y = sat32((t * mult[o] + round(shift)) >>> shift)``: a 64-bit product,
    ``round(s) = 2^(s-1)`` for s above 0 and 0 for s = 0, and an arithmetic
-   shift right by shift[o].
+   shift right by shift[o]. The sum is exact: with t = mult = -2^31 and a
+   shift of 63 it is 2^63, which needs 65 bits, and y is 1.
 #. With RES set: ``r = (res - ZP_RES) * RES_MULT``, ``y = sat32(y + ((r +
    round(RES_SHIFT)) >>> RES_SHIFT))``, where res is the residual byte of the
    same pixel and channel (before pooling).
