@@ -9,7 +9,7 @@ PYTHON ?= python3
 # Extra targets of the testbenches (measurements, unit runs)
 -include $(wildcard dv/*/*.mk)
 
-.PHONY: lint test elab clean
+.PHONY: lint test elab cases model-check clean
 
 lint:
 	@echo "lint: verilator -Wall on $(SHIP_F)"
@@ -17,8 +17,16 @@ lint:
 	@echo "lint: slang on $(SHIP_F)"
 	slang --top pnp_top -f $(SHIP_F)
 
-test:
+test: cases model-check
 	SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/run_tests.py --out $(BUILD)/test $(if $(FILTER),--filter $(FILTER))
+
+cases:
+	@echo "test: generating the model's cases into $(BUILD)/cases"
+	$(PYTHON) dv/model/gen_case.py --out $(BUILD)/cases dv/tests/cases/*.json
+
+model-check:
+	@echo "test: reference model self-checks"
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
 elab:
 	@mkdir -p $(BUILD)/elab

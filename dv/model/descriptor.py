@@ -1,0 +1,364 @@
+"""Descriptor layout, derived sizes, scratchpad regions and checks."""
+import dataclasses
+import struct
+
+import spec
+
+
+def ceil_div(a, b):
+    return -(-a // b)
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+# Fields as (name, word, low bit, width, signed)
+FIELDS = (
+    ("mode", 0, 0, 4, False),
+    ("fmt", 0, 4, 1, False),
+    ("stride2", 0, 5, 1, False),
+    ("pad", 0, 6, 1, False),
+    ("act", 0, 8, 2, False),
+    ("pool", 0, 10, 2, False),
+    ("res", 0, 12, 1, False),
+    ("stream", 0, 13, 1, False),
+    ("src_spad", 0, 14, 1, False),
+    ("dst_spad", 0, 15, 1, False),
+    ("irq", 0, 16, 1, False),
+    ("fence", 0, 17, 1, False),
+    ("in_w", 1, 0, 16, False),
+    ("in_h", 1, 16, 16, False),
+    ("in_c", 2, 0, 16, False),
+    ("out_c", 2, 16, 16, False),
+    ("band_rows", 3, 0, 8, False),
+    ("blocks", 3, 8, 8, False),
+    ("event_wait", 3, 16, 8, False),
+    ("event_set", 3, 24, 8, False),
+    ("in_row_pitch", 6, 0, 32, False),
+    ("in_plane_pitch", 7, 0, 32, False),
+    ("out_row_pitch", 10, 0, 32, False),
+    ("out_plane_pitch", 11, 0, 32, False),
+    ("res_row_pitch", 14, 0, 32, False),
+    ("res_plane_pitch", 15, 0, 32, False),
+    ("zp_in", 20, 0, 8, True),
+    ("zp_out", 20, 8, 8, True),
+    ("zp_res", 20, 16, 8, True),
+    ("res_mult", 21, 0, 32, True),
+    ("res_shift", 22, 0, 6, False),
+    ("leaky_shift", 22, 8, 6, False),
+    ("leaky_mult", 22, 16, 16, True),
+    ("relu6_max", 23, 0, 16, True),
+    ("fp_leaky", 24, 0, 32, False),
+    ("fp_res_scale", 25, 0, 32, False),
+    ("in_base0", 26, 0, 16, False),
+    ("in_base1", 26, 16, 16, False),
+    ("in_rp", 27, 0, 16, False),
+    ("in_pp", 27, 16, 16, False),
+    ("res_base0", 28, 0, 16, False),
+    ("res_base1", 28, 16, 16, False),
+    ("res_rp", 29, 0, 16, False),
+    ("res_pp", 29, 16, 16, False),
+    ("out_base0", 30, 0, 16, False),
+    ("out_base1", 30, 16, 16, False),
+    ("out_rp", 31, 0, 16, False),
+    ("out_pp", 31, 16, 16, False),
+)
+
+# 40-bit addresses as (name, low word, high word)
+ADDRESSES = (
+    ("in_addr", 4, 5),
+    ("out_addr", 8, 9),
+    ("res_addr", 12, 13),
+    ("wgt_addr", 16, 17),
+    ("par_addr", 18, 19),
+)
+
+
+@dataclasses.dataclass
+class Descriptor:
+    mode: int = 0
+    fmt: int = 0
+    stride2: int = 0
+    pad: int = 0
+    act: int = 0
+    pool: int = 0
+    res: int = 0
+    stream: int = 0
+    src_spad: int = 0
+    dst_spad: int = 0
+    irq: int = 0
+    fence: int = 0
+    in_w: int = 1
+    in_h: int = 1
+    in_c: int = 1
+    out_c: int = 1
+    band_rows: int = 1
+    blocks: int = 1
+    event_wait: int = 0
+    event_set: int = 0
+    in_addr: int = 0
+    in_row_pitch: int = 0
+    in_plane_pitch: int = 0
+    out_addr: int = 0
+    out_row_pitch: int = 0
+    out_plane_pitch: int = 0
+    res_addr: int = 0
+    res_row_pitch: int = 0
+    res_plane_pitch: int = 0
+    wgt_addr: int = 0
+    par_addr: int = 0
+    zp_in: int = 0
+    zp_out: int = 0
+    zp_res: int = 0
+    res_mult: int = 0
+    res_shift: int = 0
+    leaky_shift: int = 0
+    leaky_mult: int = 0
+    relu6_max: int = 0
+    fp_leaky: int = 0
+    fp_res_scale: int = 0
+    in_base0: int = 0
+    in_base1: int = 0
+    in_rp: int = 0
+    in_pp: int = 0
+    res_base0: int = 0
+    res_base1: int = 0
+    res_rp: int = 0
+    res_pp: int = 0
+    out_base0: int = 0
+    out_base1: int = 0
+    out_rp: int = 0
+    out_pp: int = 0
+
+    # Encode as 128 bytes
+    def pack(self):
+        words = [0] * 32
+        for name, word, low, width, _ in FIELDS:
+            value = getattr(self, name) & ((1 << width) - 1)
+            words[word] |= value << low
+        for name, low_word, high_word in ADDRESSES:
+            value = getattr(self, name)
+            words[low_word] = value & 0xFFFFFFFF
+            words[high_word] = (value >> 32) & 0xFF
+        return struct.pack("<32I", *words)
+
+    @classmethod
+    def unpack(cls, data):
+        words = struct.unpack("<32I", bytes(data))
+        fields = {}
+        for name, word, low, width, is_signed in FIELDS:
+            value = (words[word] >> low) & ((1 << width) - 1)
+            fields[name] = signed(value, width) if is_signed else value
+        for name, low_word, high_word in ADDRESSES:
+            fields[name] = words[low_word] | ((words[high_word] & 0xFF) << 32)
+        return cls(**fields)
+
+    # Derived sizes
+    @property
+    def kernel(self):
+        return 1 if self.mode in (spec.MODE_1X1, spec.MODE_MATMUL) else 3
+
+    @property
+    def stride(self):
+        return 2 if self.stride2 else 1
+
+    @property
+    def padding(self):
+        return 1 if self.pad else 0
+
+    @property
+    def out_w(self):
+        return (self.in_w + 2 * self.padding - self.kernel) // self.stride + 1
+
+    @property
+    def out_h(self):
+        return (self.in_h + 2 * self.padding - self.kernel) // self.stride + 1
+
+    @property
+    def ib(self):
+        return ceil_div(self.in_c, spec.LANES)
+
+    @property
+    def ob(self):
+        return ceil_div(self.out_c, spec.LANES)
+
+    @property
+    def tile(self):
+        if self.mode == spec.MODE_F2:
+            return 2, 2
+        if self.mode == spec.MODE_F4:
+            return 4, 4
+        return 16, 1
+
+    @property
+    def row_tile_mode(self):
+        return self.mode in spec.ROW_TILE_MODES
+
+    @property
+    def tc(self):
+        return ceil_div(self.out_w, self.tile[0])
+
+    @property
+    def tr(self):
+        rows = ceil_div(self.out_h, self.tile[1])
+        if self.pool and self.row_tile_mode:
+            rows += rows % 2
+        return rows
+
+    @property
+    def pooled(self):
+        return self.pool in (spec.POOL_MAX, spec.POOL_AVG)
+
+    @property
+    def final_w(self):
+        return self.out_w // 2 if self.pooled else self.out_w
+
+    @property
+    def final_h(self):
+        return self.out_h // 2 if self.pooled else self.out_h
+
+    @property
+    def pixel_bytes(self):
+        return 16 if self.fmt else 8
+
+    @property
+    def pair_bytes(self):
+        if self.mode == spec.MODE_DEPTHWISE:
+            size = 96
+        elif self.kernel == 1:
+            size = 64
+        else:
+            size = 576
+        return size * (2 if self.fmt else 1)
+
+    @property
+    def band_in_rows(self):
+        return (self.band_rows * self.tile[1] - 1) * self.stride + self.kernel
+
+    @property
+    def band_in_cols(self):
+        return (self.tc * self.tile[0] - 1) * self.stride + self.kernel
+
+    def words_per_row(self, pixels):
+        return pixels if self.fmt else ceil_div(pixels, 2)
+
+    @property
+    def bands(self):
+        return ceil_div(self.tr, max(self.band_rows, 1))
+
+    # Scratchpad regions as name -> (base, row pitch, plane pitch, planes, rows, words per row)
+    def regions(self):
+        tw, th = self.tile
+        if self.stream:
+            in_planes = min(self.blocks, self.ib)
+            out_planes = self.ob
+        else:
+            in_planes = self.blocks if self.mode == spec.MODE_DEPTHWISE else self.ib
+            out_planes = self.blocks
+        res_rows = self.band_rows * th
+        res_pixels = self.tc * tw
+        out_rows = res_rows // 2 if self.pooled else res_rows
+        out_pixels = res_pixels // 2 if self.pooled else res_pixels
+        shapes = {
+            "IN": (self.in_rp, self.in_pp, in_planes, self.band_in_rows, self.words_per_row(self.band_in_cols)),
+            "RES": (self.res_rp, self.res_pp, out_planes, res_rows, self.words_per_row(res_pixels)),
+            "OUT": (self.out_rp, self.out_pp, out_planes, out_rows, self.words_per_row(out_pixels)),
+        }
+        bases = {
+            "IN0": self.in_base0,
+            "IN1": self.in_base1,
+            "RES0": self.res_base0,
+            "RES1": self.res_base1,
+            "OUT0": self.out_base0,
+            "OUT1": self.out_base1,
+        }
+        result = {}
+        for name, base in bases.items():
+            if name.startswith("RES") and not self.res:
+                continue
+            result[name] = (base,) + shapes[name[:-1]]
+        return result
+
+    @staticmethod
+    def region_extent(region):
+        base, row_pitch, plane_pitch, planes, rows, words = region
+        return base, base + (planes - 1) * plane_pitch + (rows - 1) * row_pitch + words - 1
+
+    # Scratchpad word extents of resident source and destination tensors
+    def spad_tensors(self):
+        tensors = {}
+        if self.src_spad:
+            start = self.in_addr & 0xFFFFF
+            last = start + (self.ib - 1) * self.in_plane_pitch + (self.in_h - 1) * self.in_row_pitch
+            last += self.in_w * self.pixel_bytes - 1
+            tensors["SRC"] = (start // 16, last // 16)
+        if self.dst_spad:
+            start = self.out_addr & 0xFFFFF
+            last = start + (self.ob - 1) * self.out_plane_pitch + (self.final_h - 1) * self.out_row_pitch
+            last += self.words_per_row(self.final_w) * 16 - 1
+            tensors["DST"] = (start // 16, last // 16)
+        return tensors
+
+    def group_sizes(self):
+        """Largest weight group or chunk: (weight bytes, parameter records)."""
+        if self.stream:
+            blocks = min(self.blocks, self.ib)
+            if self.mode == spec.MODE_DEPTHWISE:
+                blocks = 1
+            return blocks * self.pair_bytes, spec.LANES
+        blocks = min(self.blocks, self.ob)
+        pairs = blocks if self.mode == spec.MODE_DEPTHWISE else blocks * self.ib
+        return pairs * self.pair_bytes, blocks * spec.LANES
+
+    def check(self):
+        """Number of the first failed check, or 0 for a valid descriptor."""
+        if self.mode >= 6:
+            return spec.CHECK_MODE
+        if self.mode == spec.MODE_F4 and self.fmt == spec.FMT_INT8:
+            return spec.CHECK_FMT_MODE
+        if self.stride2 and self.mode in (spec.MODE_F2, spec.MODE_F4, spec.MODE_MATMUL):
+            return spec.CHECK_STRIDE_MODE
+        if self.pad and self.mode in (spec.MODE_1X1, spec.MODE_MATMUL):
+            return spec.CHECK_PAD_MODE
+        if self.pool == 3 or (self.pooled and (self.out_w < 2 or self.out_h < 2)):
+            return spec.CHECK_POOL
+        if not (1 <= self.in_w <= spec.MAX_DIM and 1 <= self.in_h <= spec.MAX_DIM):
+            return spec.CHECK_SIZE
+        if self.out_w < 1 or self.out_h < 1 or (self.mode == spec.MODE_MATMUL and self.in_h != 1):
+            return spec.CHECK_SIZE
+        if not (1 <= self.in_c <= spec.MAX_CHANNELS and 1 <= self.out_c <= spec.MAX_CHANNELS):
+            return spec.CHECK_CHANNELS
+        if self.mode == spec.MODE_DEPTHWISE and self.in_c != self.out_c:
+            return spec.CHECK_CHANNELS
+        if self.band_rows == 0 or (self.pooled and self.row_tile_mode and self.band_rows % 2):
+            return spec.CHECK_BAND
+        if self.blocks == 0 or (not self.stream and self.blocks > spec.MAX_BLOCKS_RESIDENT):
+            return spec.CHECK_BLOCKS
+        regions = self.regions()
+        extents = {name: self.region_extent(region) for name, region in regions.items()}
+        if any(last >= spec.SPAD_WORDS for _, last in extents.values()):
+            return spec.CHECK_REGION_FIT
+        names = sorted(extents)
+        for index, first in enumerate(names):
+            for second in names[index + 1:]:
+                if overlaps(extents[first], extents[second]):
+                    return spec.CHECK_OVERLAP
+        for tensor in self.spad_tensors().values():
+            if any(overlaps(tensor, extent) for extent in extents.values()):
+                return spec.CHECK_OVERLAP
+        weight_bytes, records = self.group_sizes()
+        if weight_bytes > spec.WGT_HALF_BYTES or records > spec.PAR_HALF_RECORDS:
+            return spec.CHECK_GROUP_FIT
+        for region in regions.values():
+            _, row_pitch, plane_pitch, planes, rows, words = region
+            if row_pitch < words:
+                return spec.CHECK_PITCH
+            if planes > 1 and plane_pitch < rows * row_pitch:
+                return spec.CHECK_PITCH
+        return 0
+
+
+def overlaps(first, second):
+    return first[0] <= second[1] and second[0] <= first[1]

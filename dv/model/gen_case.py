@@ -1,0 +1,914 @@
+#!/usr/bin/env python3
+"""Build top-level testbench cases (mem.hex, script.txt, expect.hex) from case files."""
+import argparse
+import copy
+import json
+import math
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import layer  # noqa: E402
+import memimage  # noqa: E402
+import spec  # noqa: E402
+from block import Block, ModelError  # noqa: E402
+from descriptor import Descriptor, ceil_div  # noqa: E402
+
+LOW_BASE = 0x00_2000_0000
+HIGH_BASE = 0x13_4000_0000
+RING_LOW = 0x00_0001_0000
+RING_HIGH = 0x0A_0000_4000
+SPAD_BYTES = spec.SPAD_WORDS * spec.SPAD_WORD_BYTES
+
+
+class CaseError(Exception):
+    pass
+
+
+# Case file defaults of one layer
+LAYER_DEFAULTS = {
+    "mode": "direct",
+    "stride2": 0,
+    "pad": 0,
+    "act": "none",
+    "pool": "none",
+    "res": 0,
+    "stream": 0,
+    "src": "mem",
+    "dst": "mem",
+    "fence": 0,
+    "irq": None,
+    "event_wait": 0,
+    "event_set": 0,
+    "band_rows": None,
+    "blocks": None,
+    "zp_in": None,
+    "zp_out": None,
+    "zp_res": None,
+    "weight_range": 127,
+    "input_range": [-128, 127],
+    "overrides": {},
+    "expect_check": 0,
+    "row_pitch_mod": 4,
+}
+
+
+class Allocator:
+    """Bump allocation of memory with gaps and deliberate misalignment."""
+
+    def __init__(self, rng, base):
+        self.rng = rng
+        self.cursor = base
+
+    def take(self, size, align=1, offset=None):
+        gap = int(self.rng.integers(64, 256))
+        addr = self.cursor + gap
+        addr = (addr + 31) // 32 * 32
+        if offset is None:
+            offset = int(self.rng.integers(1, 32)) | 1
+        addr = (addr + align - 1) // align * align + (offset if align == 1 else 0)
+        self.cursor = addr + size
+        return addr
+
+
+def random_bytes(rng, count):
+    return rng.integers(0, 256, size=count, dtype=np.uint8).tobytes()
+
+
+class Case:
+    def __init__(self, name, data):
+        self.name = name
+        self.data = data
+        self.rng = np.random.default_rng(int(data.get("seed", 1)))
+        self.memory = memimage.Memory()
+        self.lines = []
+        self.layers = []
+        self.low = Allocator(self.rng, LOW_BASE)
+        self.high = Allocator(self.rng, HIGH_BASE)
+        axi = data.get("axi", [8, 4, 0, 0, 0])
+        self.axi = [int(v) for v in axi]
+
+    # Tensor placement in memory
+    def place_tensor(self, blocks, height, width, high=False, page=False):
+        allocator = self.high if high else self.low
+        row_bytes = width * 8
+        row_pitch = row_bytes + int(self.rng.choice([0, 3, 8, 24, 37]))
+        plane_pitch = height * row_pitch + int(self.rng.choice([0, 5, 64, 131]))
+        size = (blocks - 1) * plane_pitch + (height - 1) * row_pitch + row_bytes
+        if page:
+            if size > spec.AXI_PAGE_BYTES - 64:
+                raise CaseError("a tensor meant to fit one page is too large")
+            start = allocator.cursor
+            first = (start + spec.AXI_PAGE_BYTES) // spec.AXI_PAGE_BYTES * spec.AXI_PAGE_BYTES
+            allocator.cursor = first
+            addr = allocator.take(size)
+            if addr // spec.AXI_PAGE_BYTES != (addr + size - 1) // spec.AXI_PAGE_BYTES:
+                allocator.cursor = first + spec.AXI_PAGE_BYTES
+                addr = allocator.take(size)
+        else:
+            addr = allocator.take(size)
+        self.fill_garbage(addr, size)
+        return addr, row_pitch, plane_pitch
+
+    def fill_garbage(self, addr, size):
+        first = addr // 32 * 32
+        last = (addr + size + 31) // 32 * 32
+        self.memory.write(first, random_bytes(self.rng, last - first))
+
+    # Layer construction
+    def random_layer(self):
+        """A valid layer drawn from the case seed."""
+        rng = self.rng
+        while True:
+            mode = str(rng.choice(["direct", "f2", "depthwise", "1x1", "matmul"]))
+            kernel = 1 if mode in ("1x1", "matmul") else 3
+            item = {
+                "mode": mode,
+                "stride2": int(mode in ("direct", "depthwise", "1x1") and rng.random() < 0.4),
+                "pad": int(kernel == 3 and rng.random() < 0.6),
+                "act": str(rng.choice(["none", "relu", "relu6", "leaky"])),
+                "pool": str(rng.choice(["none", "none", "max", "avg"])),
+                "res": int(rng.random() < 0.3),
+                "stream": int(mode != "depthwise" and rng.random() < 0.2),
+            }
+            width = int(rng.integers(1, 41))
+            height = 1 if mode == "matmul" else int(rng.integers(1, 21))
+            in_c = int(rng.integers(1, 25))
+            out_c = in_c if mode == "depthwise" else int(rng.integers(1, 25))
+            item["in"] = [width, height, in_c]
+            item["out_c"] = out_c
+            probe = Descriptor(
+                mode=spec.MODE_NAMES[mode],
+                stride2=item["stride2"],
+                pad=item["pad"],
+                pool=spec.POOL_NAMES[item["pool"]],
+                in_w=width,
+                in_h=height,
+                in_c=in_c,
+                out_c=out_c,
+            )
+            if probe.out_w < 1 or probe.out_h < 1:
+                continue
+            if probe.pooled and (probe.out_w < 2 or probe.out_h < 2):
+                continue
+            rows = list(range(1, probe.tr + 1))
+            if probe.pooled and probe.row_tile_mode:
+                rows = [value for value in rows if value % 2 == 0]
+            item["band_rows"] = int(rng.choice(rows))
+            item["blocks"] = int(rng.integers(1, (probe.ib if item["stream"] else probe.ob) + 1))
+            return item
+
+    def build_layers(self):
+        specs = []
+        for _ in range(int(self.data.get("random_layers", 0))):
+            item = dict(LAYER_DEFAULTS)
+            item.update(self.random_layer())
+            specs.append(item)
+        for raw in self.data.get("layers", []):
+            item = dict(LAYER_DEFAULTS)
+            item.update(raw)
+            specs.append(item)
+        previous_out = None
+        for number, item in enumerate(specs):
+            desc, arrays = self.build_layer(item, number, previous_out)
+            previous_out = arrays["out"]
+            self.layers.append((item, desc, arrays))
+
+    def build_layer(self, item, number, previous_out):
+        rng = self.rng
+        desc = Descriptor()
+        desc.mode = spec.MODE_NAMES[item["mode"]]
+        desc.stride2 = int(item["stride2"])
+        desc.pad = int(item["pad"])
+        desc.act = spec.ACT_NAMES[item["act"]]
+        desc.pool = spec.POOL_NAMES[item["pool"]]
+        desc.res = int(item["res"])
+        desc.stream = int(item["stream"])
+        desc.fence = int(item["fence"])
+        desc.event_wait = int(item["event_wait"])
+        desc.event_set = int(item["event_set"])
+        in_w, in_h, in_c = item["in"]
+        desc.in_w, desc.in_h, desc.in_c = in_w, in_h, in_c
+        desc.out_c = int(item["out_c"])
+        desc.zp_in = int(item["zp_in"]) if item["zp_in"] is not None else int(rng.integers(-20, 21))
+        desc.zp_out = int(item["zp_out"]) if item["zp_out"] is not None else int(rng.integers(-10, 11))
+        desc.zp_res = int(item["zp_res"]) if item["zp_res"] is not None else int(rng.integers(-10, 11))
+        high = bool(self.data.get("high_addresses", False))
+
+        # Input tensor
+        if item["src"] == "spad":
+            if previous_out is None:
+                raise CaseError("a scratchpad source needs an earlier layer")
+            x = previous_out
+            if x.shape[0] < desc.ib * 8 or x.shape[1:] != (in_h, in_w):
+                raise CaseError("the scratchpad source does not match the earlier layer's output")
+            desc.src_spad = 1
+        else:
+            low, high_value = item["input_range"]
+            x = rng.integers(low, high_value + 1, size=(desc.ib * 8, in_h, in_w)).astype(np.int64)
+            x[desc.in_c :] = rng.integers(-128, 128, size=x[desc.in_c :].shape)
+            addr, row_pitch, plane_pitch = self.place_tensor(desc.ib, in_h, in_w, high=high and number % 2 == 0)
+            desc.in_addr, desc.in_row_pitch, desc.in_plane_pitch = addr, row_pitch, plane_pitch
+            memimage.write_tensor(self.memory, addr, row_pitch, plane_pitch, x)
+
+        # Weights
+        pairs = desc.ob if desc.mode == spec.MODE_DEPTHWISE else desc.ob * desc.ib
+        limit = int(item["weight_range"])
+        raw = bytearray(rng.integers(-limit, limit + 1, size=pairs * desc.pair_bytes).astype(np.int8).tobytes())
+        if desc.mode == spec.MODE_DEPTHWISE:
+            for block in range(desc.ob):
+                start = block * desc.pair_bytes + 72
+                raw[start : block * desc.pair_bytes + desc.pair_bytes] = bytes(desc.pair_bytes - 72)
+        elif item.get("extreme_weights"):
+            raw[:] = bytes([0x80]) * len(raw)
+        desc.wgt_addr = self.low.take(len(raw))
+        self.memory.write(desc.wgt_addr, bytes(raw))
+
+        # Residual
+        res = None
+        if desc.res:
+            res = rng.integers(-128, 128, size=(desc.ob * 8, desc.out_h, desc.out_w)).astype(np.int64)
+            addr, row_pitch, plane_pitch = self.place_tensor(desc.ob, desc.out_h, desc.out_w)
+            desc.res_addr, desc.res_row_pitch, desc.res_plane_pitch = addr, row_pitch, plane_pitch
+            memimage.write_tensor(self.memory, addr, row_pitch, plane_pitch, res)
+            desc.res_mult = int(rng.integers(1 << 19, 1 << 21)) * int(rng.choice([-1, 1]))
+            desc.res_shift = 22
+        desc.leaky_mult = int(rng.integers(1000, 20000))
+        desc.leaky_shift = int(rng.integers(15, 18))
+        desc.relu6_max = int(rng.integers(20, 100))
+
+        # Parameters scaled to the layer's sums
+        params = self.choose_params(desc, x, bytes(raw), item)
+        desc.par_addr = self.low.take(len(params))
+        self.memory.write(desc.par_addr, params)
+
+        # Output tensor
+        if item["dst"] == "spad":
+            desc.dst_spad = 1
+        else:
+            page = bool(item.get("out_in_page", False))
+            addr, row_pitch, plane_pitch = self.place_tensor(
+                desc.ob, desc.final_h, desc.final_w, high=high and number % 2 == 1, page=page
+            )
+            desc.out_addr, desc.out_row_pitch, desc.out_plane_pitch = addr, row_pitch, plane_pitch
+
+        # Scratchpad plan
+        reserved = []
+        if desc.dst_spad:
+            reserved.append(self.place_spad_tensor(desc))
+        if desc.src_spad:
+            source = self.layers[-1][1]
+            desc.in_addr = source.out_addr
+            desc.in_row_pitch = source.out_row_pitch
+            desc.in_plane_pitch = source.out_plane_pitch
+            reserved.append(source.spad_tensors()["DST"])
+        self.plan_regions(desc, item, reserved)
+
+        desc.irq = int(item["irq"]) if item["irq"] is not None else 0
+        for field, value in item["overrides"].items():
+            if not hasattr(desc, field):
+                raise CaseError(f"unknown descriptor field {field}")
+            setattr(desc, field, int(value))
+        check = desc.check()
+        if check != int(item["expect_check"]):
+            raise CaseError(f"layer {number}: descriptor check gives {check}, the case expects {item['expect_check']}")
+        out = None
+        if check == 0:
+            out = layer.run_layer(desc, x, bytes(raw), params, res)
+        return desc, {"x": x, "out": out}
+
+    def choose_params(self, desc, x, raw, item):
+        rng = self.rng
+        records = desc.ob * 8
+        data = bytearray(random_bytes(rng, records * spec.PAR_RECORD_BYTES))
+        for channel in range(records):
+            data[channel * 16 + 8 : channel * 16 + 16] = bytes(8)
+        if desc.in_c > spec.MAX_CHANNELS or desc.out_c > spec.MAX_CHANNELS or desc.out_c == 0 or desc.in_c == 0:
+            return bytes(data)
+        scratch = copy.copy(desc)
+        scratch.pool = 0
+        scratch.pad = desc.pad if desc.mode not in (spec.MODE_1X1, spec.MODE_MATMUL) else 0
+        scratch.stride2 = desc.stride2 if desc.mode not in (spec.MODE_F2, spec.MODE_F4, spec.MODE_MATMUL) else 0
+        scratch.mode = min(desc.mode, spec.MODE_MATMUL)
+        if scratch.mode == spec.MODE_DEPTHWISE and desc.in_c != desc.out_c:
+            return bytes(data)
+        if scratch.out_w < 1 or scratch.out_h < 1:
+            return bytes(data)
+        weights = layer.split_weights(scratch, raw)
+        acc = layer.conv_acc(scratch, x, weights)
+        centred = acc - desc.zp_in * layer.weight_sums(scratch, weights)[:, None, None]
+        for channel in range(desc.out_c):
+            peak = int(np.abs(centred[channel]).max()) + 1
+            bias = int(rng.integers(-peak // 4 - 1, peak // 4 + 2))
+            mult = int(rng.integers(1 << 30, (1 << 31) - 1))
+            shift = max(0, min(63, int(math.floor(math.log2(peak * mult / 90.0)))))
+            if item.get("shift_zero_channel") == channel:
+                mult, shift = int(rng.integers(1, 4)), 0
+            if channel % 5 == 3:
+                mult = -mult
+            record = np.array([bias, mult], dtype="<i4").tobytes() + bytes([shift]) + bytes(7)
+            data[channel * 16 : channel * 16 + 16] = record
+        return bytes(data)
+
+    def place_spad_tensor(self, desc):
+        words = desc.words_per_row(desc.final_w)
+        row_pitch = words * 16 + 16 * int(self.rng.integers(0, 2))
+        plane_pitch = desc.final_h * row_pitch + 16 * int(self.rng.integers(0, 3))
+        size = (desc.ob - 1) * plane_pitch + (desc.final_h - 1) * row_pitch + words * 16
+        addr = (SPAD_BYTES - size - 4096) // 256 * 256
+        desc.out_addr, desc.out_row_pitch, desc.out_plane_pitch = addr, row_pitch, plane_pitch
+        return desc.spad_tensors()["DST"]
+
+    # Scratchpad regions
+    def plan_regions(self, desc, item, reserved):
+        pair = desc.pair_bytes
+        if item["blocks"] is not None:
+            desc.blocks = int(item["blocks"])
+        elif desc.stream:
+            desc.blocks = max(1, min(desc.ib, spec.WGT_HALF_BYTES // pair, 255))
+        elif desc.mode == spec.MODE_DEPTHWISE:
+            desc.blocks = max(1, min(desc.ob, 32, spec.WGT_HALF_BYTES // pair))
+        else:
+            desc.blocks = max(1, min(desc.ob, 32, spec.WGT_HALF_BYTES // (pair * max(desc.ib, 1))))
+        if item["band_rows"] is not None:
+            candidates = [int(item["band_rows"])]
+        else:
+            top = min(max(desc.tr, 1), 255)
+            candidates = list(range(top, 0, -1))
+            if desc.pooled and desc.row_tile_mode:
+                candidates = [rows for rows in candidates if rows % 2 == 0] or [2]
+        modulo = int(item["row_pitch_mod"])
+        for rows in candidates:
+            desc.band_rows = rows
+            for aligned in (True, False):
+                if self.place_regions(desc, reserved, aligned, modulo):
+                    return
+        if item["expect_check"]:
+            return
+        raise CaseError("the layer's regions do not fit the scratchpad")
+
+    def place_regions(self, desc, reserved, aligned, modulo):
+        shapes = {}
+        for name, region in desc.regions().items():
+            words = region[5]
+            row_pitch = words + ((modulo - words) % 16 if aligned and modulo >= 0 else 0)
+            shapes[name] = (row_pitch, region[4] * row_pitch, region[3], region[4], words)
+        if not desc.res:
+            for name in ("RES0", "RES1"):
+                shapes[name] = (0, 0, 1, 1, 1)
+        cursor = 0
+        bases = {}
+        for name in ("IN0", "IN1", "RES0", "RES1", "OUT0", "OUT1"):
+            row_pitch, plane_pitch, planes, rows, words = shapes[name]
+            size = (planes - 1) * plane_pitch + (rows - 1) * row_pitch + words
+            if not desc.res and name.startswith("RES"):
+                bases[name] = 0
+                continue
+            while True:
+                last = cursor + size - 1
+                clash = [span for span in reserved if span[0] <= last and cursor <= span[1]]
+                if not clash:
+                    break
+                cursor = (max(span[1] for span in clash) + 16) // 16 * 16
+            bases[name] = cursor
+            cursor = (cursor + size + 15) // 16 * 16
+        if cursor > spec.SPAD_WORDS:
+            return False
+        desc.in_base0, desc.in_base1 = bases["IN0"], bases["IN1"]
+        desc.res_base0, desc.res_base1 = bases["RES0"], bases["RES1"]
+        desc.out_base0, desc.out_base1 = bases["OUT0"], bases["OUT1"]
+        desc.in_rp, desc.in_pp = shapes["IN0"][0], shapes["IN0"][1]
+        desc.out_rp, desc.out_pp = shapes["OUT0"][0], shapes["OUT0"][1]
+        if desc.res:
+            desc.res_rp, desc.res_pp = shapes["RES0"][0], shapes["RES0"][1]
+        return desc.check() == 0
+
+    # Cycle budget of a wait
+    def budget(self, descs):
+        rd_lat, wr_lat, ready = self.axi[0], self.axi[1], self.axi[2]
+        total = 20000 + 400 * (rd_lat + wr_lat)
+        for desc in descs:
+            if desc.check():
+                continue
+            tiles = desc.tc * desc.tr
+            pairs = desc.ob if desc.mode == spec.MODE_DEPTHWISE else desc.ob * desc.ib
+            passes = 9 if desc.mode in (spec.MODE_DIRECT, spec.MODE_DEPTHWISE) else 1
+            steps = max(tiles, 16 * ceil_div(tiles, 64)) * pairs * passes
+            moved = desc.ib * desc.in_h * desc.in_w * 8 * (desc.ob if desc.stream else 1)
+            moved += pairs * desc.pair_bytes * (desc.bands if desc.stream else 1)
+            moved += desc.ob * desc.out_h * desc.out_w * 8 * (2 if desc.res else 1)
+            beats = moved / 32.0 / (1.0 - ready / 100.0)
+            total += 4 * (steps + tiles * desc.ob * 8 + beats + (moved / 512.0) * rd_lat / 4)
+        return int(total)
+
+
+class Driver:
+    """Software driver: emits script lines and keeps the model in step."""
+
+    def __init__(self, case, block):
+        self.case = case
+        self.block = block
+        self.lines = []
+
+    def comment(self, text):
+        self.lines.append(f"# {text}")
+
+    def emit(self, text):
+        self.lines.append(text)
+
+    def write(self, addr, data, strobes=0xF):
+        slverr = self.block.apb_write(addr, data, strobes)
+        if slverr:
+            raise CaseError(f"write to {addr:#x} would fail")
+        text = f"apb_write {addr:03x} {data & 0xFFFFFFFF:x}"
+        self.emit(text if strobes == 0xF else f"{text} {strobes:x}")
+
+    def read(self, addr, show=False):
+        value, known, slverr = self.block.apb_read(addr)
+        name = spec.REG_NAMES.get(addr, f"{addr:#x}")
+        if slverr:
+            self.emit(f"apb_read_err {addr:03x}")
+            return
+        if show:
+            self.emit(f"apb_read {addr:03x} 0 0  # {name}: printed, not checked")
+            return
+        if known == 0:
+            raise CaseError(f"{name} is not known at this point of the script")
+        value &= known
+        if known == 0xFFFFFFFF:
+            self.emit(f"apb_read {addr:03x} {value:x}  # {name}")
+        else:
+            self.emit(f"apb_read {addr:03x} {value:x} {known:x}  # {name}")
+
+    def read_error(self, addr):
+        _, _, slverr = self.block.apb_read(addr)
+        if not slverr:
+            raise CaseError(f"{addr:#x} is mapped")
+        self.emit(f"apb_read_err {addr:03x}")
+
+    def wait_irq(self, kind, cycles):
+        if kind == "done" and not self.block.irq_done():
+            raise CaseError("the done interrupt will not rise")
+        if kind == "error" and not self.block.irq_error():
+            raise CaseError("the error interrupt will not rise")
+        self.emit(f"wait_irq {kind} {cycles}")
+        self.block.sync(through_irq=(kind == "done"))
+
+    def wait_idle(self, cycles):
+        if self.block.waiting:
+            raise CaseError("the engine waits on events and never goes idle")
+        self.emit(f"wait_reg {spec.STATUS:03x} 0 {spec.STATUS_BUSY:x} {cycles}")
+        self.block.sync()
+
+    def wait_status(self, value, mask, cycles):
+        self.emit(f"wait_reg {spec.STATUS:03x} {value:x} {mask:x} {cycles}")
+
+    def idle(self, cycles):
+        self.emit(f"idle {cycles}")
+
+    def reset(self, cycles):
+        self.emit(f"reset {cycles}")
+        self.block.reset()
+
+    def mark(self):
+        self.emit("mark_writes")
+        self.block.mark_writes()
+
+    def inject_range(self, rw, resp, lo, hi):
+        self.emit(f"inject_range {rw} {resp} {lo:x} {hi:x}")
+        self.block.inject_range(rw == "wr", resp == "decerr", lo, hi)
+
+    def inject_count(self, rw, resp, count):
+        self.emit(f"inject_count {rw} {resp} {count}")
+        self.block.inject_count(rw == "wr", resp == "decerr", count)
+
+    def clear_injections(self):
+        self.emit("clear_injections")
+        self.block.clear_injections()
+
+
+class Generator:
+    def __init__(self, name, data):
+        self.case = Case(name, data)
+        self.data = data
+
+    def build(self):
+        case = self.case
+        case.build_layers()
+        descs = [desc for _, desc, _ in case.layers]
+        after = self.data.get("after_layers", 0)
+        queued = len(descs) - after
+
+        # Ring of descriptors
+        ring_size = int(self.data.get("ring_size", max(1, math.ceil(math.log2(len(descs) + 1)))))
+        start = int(self.data.get("ring_start", 0))
+        ring_base = RING_HIGH if self.data.get("ring_high") else RING_LOW
+        ring_base += 128 * int(case.rng.integers(0, 64))
+        entries = 1 << ring_size
+        case.memory.write(ring_base, bytes(128 * entries))
+        for number, desc in enumerate(descs):
+            item = case.layers[number][0]
+            last = number == queued - 1 or number == len(descs) - 1
+            if item["irq"] is None:
+                desc.irq = int(last)
+            slot = (start + number) % entries
+            case.memory.write(ring_base + 128 * slot, desc.pack())
+        self.ring_base, self.ring_size, self.start = ring_base, ring_size, start
+
+        block = Block(case.memory.copy())
+        driver = Driver(case, block)
+        self.initial = case.memory.copy()
+        self.driver = driver
+        self.descs = descs
+        flow = self.data.get("flow", "run")
+        getattr(self, "flow_" + flow)(driver, descs, queued)
+        return driver
+
+    # Common steps
+    def header(self, driver):
+        driver.comment(f"case {self.case.name}: {self.data.get('description', '')}")
+        for number, (item, desc, _) in enumerate(self.case.layers):
+            driver.comment(self.describe(number, desc))
+        rd_lat, wr_lat, ready, reorder, interleave = self.case.axi
+        driver.emit(f"axi_cfg {rd_lat} {wr_lat} {ready} {reorder} {interleave}")
+
+    def describe(self, number, desc):
+        mode = {v: k for k, v in spec.MODE_NAMES.items()}.get(desc.mode, str(desc.mode))
+        act = {v: k for k, v in spec.ACT_NAMES.items()}[desc.act]
+        pool = {v: k for k, v in spec.POOL_NAMES.items()}.get(desc.pool, str(desc.pool))
+        flags = [
+            name
+            for name in ("stride2", "pad", "res", "stream", "src_spad", "dst_spad", "fence", "irq")
+            if getattr(desc, name)
+        ]
+        text = (
+            f"layer {number}: {mode} {desc.in_w}x{desc.in_h}x{desc.in_c} -> {desc.out_c}, "
+            f"out {desc.final_w}x{desc.final_h}, activation {act}, pooling {pool}, "
+            f"band rows {desc.band_rows} blocks {desc.blocks}"
+        )
+        if flags:
+            text += ", " + " ".join(flags)
+        return text
+
+    def program(self, driver):
+        driver.comment("program the ring")
+        driver.write(spec.RING_BASE_LO, self.ring_base & 0xFFFFFFFF)
+        driver.write(spec.RING_BASE_HI, self.ring_base >> 32)
+        driver.write(spec.RING_SIZE, self.ring_size)
+        if self.start:
+            raise CaseError("a ring start other than 0 needs descriptors queued after a run")
+        driver.write(spec.IRQ_ENABLE, spec.IRQ_DONE | spec.IRQ_ERROR | spec.IRQ_ABORT_DONE)
+        driver.write(spec.CTRL, spec.CTRL_ENABLE)
+
+    def queue(self, driver, count):
+        prod = (self.driver.block.prod + count) & ((1 << self.ring_size) - 1)
+        driver.comment(f"queue {count} descriptor(s)")
+        driver.write(spec.PROD_IDX, prod)
+
+    def finish_done(self, driver, descs):
+        driver.wait_irq("done", self.case.budget(descs))
+        driver.comment("registers after the run")
+        driver.read(spec.IRQ_STATUS)
+        driver.read(spec.CONS_IDX)
+        driver.write(spec.IRQ_STATUS, spec.IRQ_DONE)
+        driver.wait_idle(20000)
+        driver.read(spec.STATUS)
+        driver.read(spec.IRQ_STATUS)
+        driver.read(spec.CONS_IDX)
+        driver.read(spec.ERR_CODE)
+
+    def closing(self, driver, show_counters=False):
+        if show_counters:
+            driver.comment("a read with mask 0 prints the value without checking it")
+            for addr in (spec.CYCLE_LO, spec.CYCLE_HI, spec.MAC_BUSY_LO, spec.MAC_BUSY_HI):
+                driver.read(addr, show=True)
+            for addr in (spec.STALL_LOAD, spec.STALL_STORE, spec.STALL_AR, spec.STALL_W):
+                driver.read(addr, show=True)
+        driver.emit("check")
+        driver.emit("end")
+
+    # Flows
+    def flow_run(self, driver, descs, queued):
+        self.header(driver)
+        self.program(driver)
+        driver.mark()
+        self.queue(driver, queued)
+        self.finish_done(driver, descs)
+        self.closing(driver)
+
+    def flow_measure(self, driver, descs, queued):
+        self.header(driver)
+        self.program(driver)
+        driver.write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_CNT_CLEAR)
+        driver.mark()
+        self.queue(driver, queued)
+        self.finish_done(driver, descs)
+        self.closing(driver, show_counters=True)
+
+    def flow_registers(self, driver, descs, queued):
+        self.header(driver)
+        driver.comment("reset values")
+        for addr in sorted(spec.REG_NAMES):
+            if addr not in spec.WRITE_ONLY:
+                driver.read(addr)
+        driver.comment("unmapped addresses")
+        for addr in (0x034, 0x038, 0x03C, 0x070, 0x100, 0xFFC):
+            driver.read_error(addr)
+            driver.emit(f"apb_write {addr:03x} ffffffff")
+            driver.emit(f"apb_read_err {addr:03x}")
+        driver.comment("read-only registers ignore writes")
+        for addr in (spec.ID, spec.STATUS, spec.CONS_IDX, spec.EVENT, spec.ERR_CODE, spec.ERR_INDEX):
+            driver.write(addr, 0xFFFFFFFF)
+            driver.read(addr)
+        driver.comment("field widths and clamps")
+        driver.write(spec.RING_BASE_LO, 0xFFFFFFFF)
+        driver.read(spec.RING_BASE_LO)
+        driver.write(spec.RING_BASE_HI, 0xFFFFFFFF)
+        driver.read(spec.RING_BASE_HI)
+        for size in (15, 13, 12, 5, 0):
+            driver.write(spec.RING_SIZE, size)
+            driver.read(spec.RING_SIZE)
+        driver.write(spec.RING_SIZE, 3)
+        driver.write(spec.PROD_IDX, 0xFFFF)
+        driver.read(spec.PROD_IDX)
+        driver.write(spec.PROD_IDX, 0)
+        driver.write(spec.IRQ_ENABLE, 0xFFFFFFFF)
+        driver.read(spec.IRQ_ENABLE)
+        driver.write(spec.IRQ_ENABLE, 0)
+        driver.write(spec.CTRL, 0xFFFFFFF0)
+        driver.read(spec.CTRL)
+        driver.comment("byte strobes")
+        driver.write(spec.RING_BASE_LO, 0x12345680, 0xC)
+        driver.read(spec.RING_BASE_LO)
+        driver.write(spec.RING_BASE_LO, 0xFFFFFFFF, 0x1)
+        driver.read(spec.RING_BASE_LO)
+        driver.write(spec.IRQ_ENABLE, 0x7, 0xE)
+        driver.read(spec.IRQ_ENABLE)
+        driver.write(spec.PROD_IDX, 0x5, 0x2)
+        driver.read(spec.PROD_IDX)
+        driver.comment("events")
+        driver.write(spec.EVENT_SET, 0x1A5)
+        driver.read(spec.EVENT)
+        driver.write(spec.EVENT_CLR, 0x21)
+        driver.read(spec.EVENT)
+        driver.write(spec.EVENT_CLR, 0xFF)
+        driver.read(spec.EVENT)
+        driver.comment("IRQ_STATUS ignores writes of ones while clear")
+        driver.write(spec.IRQ_STATUS, 0x7)
+        driver.read(spec.IRQ_STATUS)
+        driver.comment("ring base writes are ignored while enabled")
+        driver.write(spec.RING_BASE_LO, 0)
+        driver.write(spec.RING_BASE_HI, 0)
+        driver.write(spec.CTRL, spec.CTRL_ENABLE)
+        driver.write(spec.RING_BASE_LO, 0x1280)
+        driver.write(spec.RING_SIZE, 7)
+        driver.read(spec.RING_BASE_LO)
+        driver.read(spec.RING_SIZE)
+        driver.write(spec.CTRL, 0)
+        driver.comment("counters clear while idle")
+        driver.write(spec.CTRL, spec.CTRL_CNT_CLEAR)
+        for addr in spec.COUNTERS:
+            driver.read(addr)
+        driver.comment("abort of an idle engine")
+        driver.write(spec.IRQ_ENABLE, spec.IRQ_ABORT_DONE)
+        driver.write(spec.CTRL, spec.CTRL_ABORT)
+        driver.wait_irq("done", 2000)
+        driver.read(spec.IRQ_STATUS)
+        driver.read(spec.CONS_IDX)
+        driver.write(spec.IRQ_STATUS, spec.IRQ_ABORT_DONE)
+        driver.read(spec.IRQ_STATUS)
+        driver.comment("a layer after the register checks")
+        self.program(driver)
+        driver.mark()
+        self.queue(driver, queued)
+        self.finish_done(driver, descs)
+        self.closing(driver)
+
+    def flow_events(self, driver, descs, queued):
+        self.header(driver)
+        self.program(driver)
+        driver.write(spec.EVENT_SET, 0x30)
+        driver.write(spec.EVENT_CLR, 0x10)
+        driver.read(spec.EVENT)
+        driver.mark()
+        self.queue(driver, queued)
+        if not driver.block.waiting:
+            raise CaseError("the events case must leave a descriptor waiting")
+        driver.comment("a descriptor waits on events that software sets")
+        driver.wait_status(spec.STATUS_EVENT_WAIT | spec.STATUS_BUSY, 0x13, self.case.budget(descs))
+        cons = driver.block.cons
+        driver.emit(f"wait_reg {spec.CONS_IDX:03x} {cons:x} fff {self.case.budget(descs)}")
+        driver.block.sync()
+        driver.read(spec.CONS_IDX)
+        driver.read(spec.EVENT)
+        driver.idle(500)
+        driver.read(spec.CONS_IDX)
+        for wait in self.data["event_writes"]:
+            driver.write(spec.EVENT_SET, int(wait))
+        self.finish_done(driver, descs)
+        driver.read(spec.EVENT)
+        self.closing(driver)
+
+    def flow_error(self, driver, descs, queued):
+        self.header(driver)
+        self.program(driver)
+        driver.mark()
+        for injection in self.data.get("injections", []):
+            self.inject(driver, injection)
+        if "inject_count" in self.data:
+            entry = self.data["inject_count"]
+            driver.inject_count(entry["rw"], entry["resp"], 1)
+        self.queue(driver, queued)
+        driver.wait_irq("error", self.case.budget(descs))
+        driver.comment("registers at the halt")
+        for addr in (spec.STATUS, spec.IRQ_STATUS, spec.CONS_IDX, spec.ERR_CODE, spec.ERR_INDEX):
+            driver.read(addr)
+        driver.read(spec.ERR_ADDR_LO)
+        driver.read(spec.ERR_ADDR_HI)
+        expected = self.data.get("expect_error")
+        if expected:
+            got = (driver.block.err_code, driver.block.err_index)
+            if got != (int(expected["code"]), int(expected["index"])):
+                raise CaseError(f"model records error {got}, the case expects {expected}")
+        if not self.data.get("retry", True):
+            driver.comment("discard the failing descriptor")
+            driver.write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ABORT)
+            driver.wait_irq("done", 20000)
+            driver.read(spec.IRQ_STATUS)
+            driver.read(spec.CONS_IDX)
+            driver.read(spec.ERR_CODE)
+            self.closing(driver)
+            return
+        driver.comment("clear the error and resume at the failing descriptor")
+        driver.clear_injections()
+        driver.write(spec.IRQ_STATUS, spec.IRQ_ERROR)
+        if self.data.get("mark_after_halt"):
+            driver.mark()
+        driver.write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ERR_CLEAR)
+        self.finish_done(driver, descs)
+        driver.read(spec.ERR_INDEX)
+        self.closing(driver)
+
+    def inject(self, driver, injection):
+        desc = self.descs[int(injection["layer"])]
+        target = injection["target"]
+        rw = "wr" if target == "output" else "rd"
+        if target == "fetch":
+            lo = self.ring_base + 128 * ((self.start + int(injection["layer"])) % (1 << self.ring_size))
+            hi = lo + 128
+        elif target == "input":
+            lo = desc.in_addr // 32 * 32
+            hi = lo + 1
+        elif target == "weights":
+            lo = desc.wgt_addr // 32 * 32
+            hi = lo + 1
+        elif target == "output":
+            rows = list(
+                memimage.tensor_rows(
+                    desc.out_addr,
+                    desc.out_row_pitch,
+                    desc.out_plane_pitch,
+                    desc.ob,
+                    desc.final_h,
+                    desc.final_w,
+                    8,
+                )
+            )
+            lo = min(addr for addr, _ in rows)
+            hi = max(addr + count for addr, count in rows)
+        else:
+            raise CaseError(f"unknown injection target {target}")
+        driver.inject_range(rw, injection["resp"], lo, hi)
+
+    def flow_wrap(self, driver, descs, queued):
+        self.header(driver)
+        self.program(driver)
+        first, second = self.data["batches"]
+        # The second batch runs the last slot, then wraps to slot 0 and runs it again
+        if len(descs) != 1 << self.ring_size or first + second != len(descs) + 1:
+            raise CaseError("the batches must fill the ring and wrap by one slot")
+        self.queue(driver, first)
+        driver.emit(f"wait_reg {spec.CONS_IDX:03x} {first:x} fff {self.case.budget(descs[:first])}")
+        driver.block.sync()
+        driver.read(spec.CONS_IDX)
+        driver.write(spec.IRQ_STATUS, spec.IRQ_DONE)
+        driver.comment("the second batch wraps to the start of the ring")
+        driver.mark()
+        self.queue(driver, second)
+        cons = (first + second) & ((1 << self.ring_size) - 1)
+        driver.emit(f"wait_reg {spec.CONS_IDX:03x} {cons:x} fff {self.case.budget(descs)}")
+        driver.block.sync()
+        driver.read(spec.IRQ_STATUS)
+        driver.read(spec.CONS_IDX)
+        driver.read(spec.PROD_IDX)
+        self.closing(driver)
+
+    def flow_abort(self, driver, descs, queued):
+        self.header(driver)
+        self.program(driver)
+        self.queue(driver, queued)
+        driver.idle(int(self.data.get("abort_after", 3000)))
+        driver.comment("abort in mid-layer")
+        driver.write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ABORT)
+        driver.wait_irq("done", self.case.budget(descs[:queued]))
+        driver.read(spec.IRQ_STATUS)
+        driver.read(spec.CONS_IDX)
+        driver.write(spec.IRQ_STATUS, spec.IRQ_ABORT_DONE | spec.IRQ_DONE)
+        driver.wait_idle(20000)
+        driver.read(spec.STATUS)
+        driver.comment("the next descriptor runs normally")
+        driver.mark()
+        self.queue(driver, len(descs) - queued)
+        self.finish_done(driver, descs[queued:])
+        self.closing(driver)
+
+    def flow_reset(self, driver, descs, queued):
+        self.header(driver)
+        self.program(driver)
+        self.queue(driver, queued)
+        driver.idle(int(self.data.get("reset_after", 3000)))
+        driver.comment("reset in mid-traffic, the memory model alongside; an access in the first cycle after it")
+        driver.reset(int(self.data.get("reset_cycles", 4)))
+        driver.read(spec.ID)
+        for addr in (spec.CTRL, spec.STATUS, spec.CONS_IDX, spec.PROD_IDX, spec.IRQ_STATUS, spec.ERR_CODE):
+            driver.read(addr)
+        driver.comment("run the layer again from a fresh ring")
+        self.program(driver)
+        driver.mark()
+        self.queue(driver, queued)
+        self.finish_done(driver, descs)
+        self.closing(driver)
+
+
+# Output files
+def write_case(out_dir, name, generator):
+    folder = os.path.join(out_dir, name)
+    os.makedirs(folder, exist_ok=True)
+    driver = generator.driver
+    with open(os.path.join(folder, "mem.hex"), "w") as handle:
+        for addr, data in generator.initial.lines():
+            if any(data):
+                handle.write(f"W {addr:x} {bytes(reversed(data)).hex()}\n")
+    with open(os.path.join(folder, "script.txt"), "w") as handle:
+        handle.write("\n".join(driver.lines) + "\n")
+    expected = driver.block.expected_writes()
+    with open(os.path.join(folder, "expect.hex"), "w") as handle:
+        run = []
+        start = None
+        for addr in list(expected) + [None]:
+            if run and (addr is None or addr != start + len(run) or len(run) == 32):
+                handle.write(f"E {start:x} {bytes(run).hex()}\n")
+                run = []
+            if addr is not None:
+                if not run:
+                    start = addr
+                run.append(expected[addr])
+    return folder, len(expected)
+
+
+def twin_f2(data):
+    twin = copy.deepcopy(data)
+    for item in twin["layers"]:
+        if item.get("mode", "direct") == "direct":
+            item["mode"] = "f2"
+            item.pop("band_rows", None)
+            if "band_rows_f2" in item:
+                item["band_rows"] = item.pop("band_rows_f2")
+    twin["description"] = data.get("description", "") + " (F(2x2) twin)"
+    return twin
+
+
+def cases_of(path):
+    name = os.path.splitext(os.path.basename(path))[0]
+    with open(path) as handle:
+        data = json.load(handle)
+    yield name, data
+    if data.get("f2_twin"):
+        yield name + "_f2", twin_f2(data)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", default="build/cases")
+    parser.add_argument("cases", nargs="+")
+    opts = parser.parse_args()
+    failures = 0
+    for path in opts.cases:
+        for name, data in cases_of(path):
+            try:
+                generator = Generator(name, data)
+                generator.build()
+                folder, count = write_case(opts.out, name, generator)
+            except (CaseError, ModelError) as exc:
+                print(f"gen_case: {name}: {exc}", file=sys.stderr)
+                failures += 1
+                continue
+            print(f"gen_case: {name}: {count} expected bytes in {folder}", flush=True)
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
