@@ -310,9 +310,9 @@ package pnp_pkg;
     return d;
   endfunction
 
-  // Mode field bit 3 is part of MODE; values 6 to 15 are invalid
-  function automatic logic desc_mode_legal(input logic [DESC_BYTES*8-1:0] raw);
-    return raw[3:0] <= 4'd5;
+  // MODE is word 0 bits 3:0; values 6 to 15 are invalid
+  function automatic logic desc_mode_legal(input logic [3:0] mode_field);
+    return mode_field <= 4'd5;
   endfunction
 
   // DMA tasks
