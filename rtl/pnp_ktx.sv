@@ -2,41 +2,274 @@
 
 module pnp_ktx
   import pnp_pkg::*;
+  import pnp_ktx_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
-    input  logic i_kreq_valid,
-    input  kreq_t i_kreq,
+    input logic i_kreq_valid,
+    input kreq_t i_kreq,
     output logic o_kreq_ready,
     output logic o_kset_full,
     output logic o_wbr_valid,
     output wbuf_addr_t o_wbr_addr,
-    input  wbuf_word_t [1:0] i_wbr_rdata,
-    input  logic i_wbr_rvalid,
+    input wbuf_word_t [1:0] i_wbr_rdata,
+    input logic i_wbr_rvalid,
     output logic o_wset_valid,
     output logic [3:0] o_wset_group,
     output logic o_wset_all,
     output wset_t o_wset_data,
-    input  logic i_swapped,
+    input logic i_swapped,
     output logic o_wsum_valid,
     output logic o_wsum_buf,
     output wsums_t o_wsum,
-    input  logic i_wsum_ready,
-    input  logic i_clear,
+    input logic i_wsum_ready,
+    input logic i_clear,
     output logic o_idle
 );
 
-  assign o_kreq_ready = '0;
-  assign o_kset_full = '0;
-  assign o_wbr_valid = '0;
-  assign o_wbr_addr = '0;
-  assign o_wset_valid = '0;
-  assign o_wset_group = '0;
-  assign o_wset_all = '0;
-  assign o_wset_data = '0;
-  assign o_wsum_valid = '0;
-  assign o_wsum_buf = '0;
-  assign o_wsum = '0;
-  assign o_idle = '0;
+  localparam int unsigned SLOTS_N = 2;
+  localparam int unsigned WSUM_DEPTH = 4;
+  localparam int unsigned WORD_AW = WBUF_AW - 1;
+  localparam int unsigned PENDING_W = $clog2(WSUM_DEPTH + 1);
+
+  typedef logic [CHUNK_W-1:0] chunk_t;
+  typedef logic [WORD_AW-1:0] word_addr_t;
+  typedef logic [PENDING_W-1:0] pending_t;
+
+  logic accept;
+  logic alloc_r;
+  logic rd_busy_r;
+  logic rd_slot_r;
+  logic rd_half_r;
+  word_addr_t rd_word_r;
+  chunk_t rd_chunk_r;
+  chunk_t rd_chunks_r;
+  logic rd_last;
+
+  logic [WBUF_RD_LAT-1:0] tag_valid_r;
+  logic [WBUF_RD_LAT-1:0] tag_slot_r;
+  logic [WBUF_RD_LAT-1:0] tag_last_r;
+  chunk_t [WBUF_RD_LAT-1:0] tag_chunk_r;
+  logic ret_valid;
+  logic ret_slot;
+  logic ret_last;
+  chunk_t ret_chunk;
+
+  logic [SLOTS_N-1:0] slot_busy_r;
+  logic [SLOTS_N-1:0] slot_ready_r;
+  pass_t [SLOTS_N-1:0] slot_pass_r;
+  raw_t [SLOTS_N-1:0] slot_raw_r;
+  logic write_ptr_r;
+
+  logic pass_start;
+  logic pass_done;
+  pending_t pending_r;
+  logic sum_room;
+  logic wsum_pop;
+  logic sum_valid;
+  logic sum_clear;
+  logic sum_last;
+  logic sum_buf;
+  logic set_busy;
+  logic sum_busy;
+
+  // Take a request when the next staging slot is free
+  assign rd_last = (rd_chunk_r == rd_chunks_r - chunk_t'(1));
+  assign o_kreq_ready = !slot_busy_r[alloc_r] && (!rd_busy_r || rd_last);
+  assign accept = i_kreq_valid && o_kreq_ready;
+
+  // Read the pair block two words a cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      rd_busy_r <= 1'b0;
+      alloc_r   <= 1'b0;
+    end else begin
+      if (accept) begin
+        rd_busy_r <= 1'b1;
+        alloc_r   <= !alloc_r;
+      end else if (rd_last) begin
+        rd_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      rd_slot_r   <= alloc_r;
+      rd_half_r   <= i_kreq.half;
+      rd_word_r   <= i_kreq.word;
+      rd_chunk_r  <= '0;
+      rd_chunks_r <= block_chunks(i_kreq.mode);
+    end else if (rd_busy_r) begin
+      rd_word_r  <= rd_word_r + word_addr_t'(2);
+      rd_chunk_r <= rd_chunk_r + chunk_t'(1);
+    end
+  end
+
+  assign o_wbr_valid = rd_busy_r;
+  assign o_wbr_addr  = {rd_half_r, rd_word_r};
+
+  // Follow each read to its return
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      tag_valid_r <= '0;
+    end else begin
+      tag_valid_r <= {tag_valid_r[WBUF_RD_LAT-2:0], rd_busy_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tag_slot_r  <= {tag_slot_r[WBUF_RD_LAT-2:0], rd_slot_r};
+    tag_last_r  <= {tag_last_r[WBUF_RD_LAT-2:0], rd_last};
+    tag_chunk_r <= {tag_chunk_r[WBUF_RD_LAT-2:0], rd_chunk_r};
+  end
+
+  assign ret_valid = tag_valid_r[WBUF_RD_LAT-1];
+  assign ret_slot  = tag_slot_r[WBUF_RD_LAT-1];
+  assign ret_last  = tag_last_r[WBUF_RD_LAT-1];
+  assign ret_chunk = tag_chunk_r[WBUF_RD_LAT-1];
+
+  // Stage returned words into the slot
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < SLOTS_N; s++) begin
+      for (int c = 0; c < RAW_CHUNKS; c++) begin
+        if (ret_valid && (ret_slot == s[0]) && (ret_chunk == chunk_t'(c))) begin
+          slot_raw_r[s][c*CHUNK_BYTES+:CHUNK_BYTES] <= {i_wbr_rdata[1], i_wbr_rdata[0]};
+        end
+      end
+      if (accept && (alloc_r == s[0])) begin
+        slot_pass_r[s].mode <= i_kreq.mode;
+        slot_pass_r[s].tap <= i_kreq.tap;
+        slot_pass_r[s].in_mask <= i_kreq.in_mask;
+        slot_pass_r[s].sum_clear <= i_kreq.sum_clear;
+        slot_pass_r[s].sum_last <= i_kreq.sum_last;
+        slot_pass_r[s].buffer <= i_kreq.buffer;
+      end
+    end
+  end
+
+  // Track slots from request to the last group handed on
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      slot_busy_r  <= '0;
+      slot_ready_r <= '0;
+      write_ptr_r  <= 1'b0;
+    end else begin
+      for (int s = 0; s < SLOTS_N; s++) begin
+        if (accept && (alloc_r == s[0])) begin
+          slot_busy_r[s] <= 1'b1;
+        end else if (pass_done && (write_ptr_r == s[0])) begin
+          slot_busy_r[s] <= 1'b0;
+        end
+        if (ret_valid && ret_last && (ret_slot == s[0])) begin
+          slot_ready_r[s] <= 1'b1;
+        end else if (pass_done && (write_ptr_r == s[0])) begin
+          slot_ready_r[s] <= 1'b0;
+        end
+      end
+      if (pass_done) begin
+        write_ptr_r <= !write_ptr_r;
+      end
+    end
+  end
+
+  // Reserve room for the sums of every accumulation that a pass closes
+  assign wsum_pop = o_wsum_valid && i_wsum_ready;
+  assign sum_room = (pending_r < pending_t'(WSUM_DEPTH));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      pending_r <= '0;
+    end else begin
+      pending_r <= pending_r + pending_t'(pass_start && slot_pass_r[write_ptr_r].sum_last)
+          - pending_t'(wsum_pop);
+    end
+  end
+
+  pnp_ktx_set u_set (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_pass_valid(slot_ready_r[write_ptr_r]),
+      .i_pass      (slot_pass_r[write_ptr_r]),
+      .i_raw       (slot_raw_r[write_ptr_r]),
+      .i_sum_room  (sum_room),
+      .o_pass_start(pass_start),
+      .o_pass_done (pass_done),
+      .o_wset_valid(o_wset_valid),
+      .o_wset_group(o_wset_group),
+      .o_wset_all  (o_wset_all),
+      .o_wset_data (o_wset_data),
+      .i_swapped   (i_swapped),
+      .o_kset_full (o_kset_full),
+      .o_sum_valid (sum_valid),
+      .o_sum_clear (sum_clear),
+      .o_sum_last  (sum_last),
+      .o_sum_buf   (sum_buf),
+      .i_clear     (i_clear),
+      .o_busy      (set_busy)
+  );
+
+  pnp_ktx_sum #(
+      .DEPTH(WSUM_DEPTH)
+  ) u_sum (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (sum_valid),
+      .i_set       (o_wset_data),
+      .i_sum_clear (sum_clear),
+      .i_sum_last  (sum_last),
+      .i_buffer    (sum_buf),
+      .o_wsum_valid(o_wsum_valid),
+      .o_wsum_buf  (o_wsum_buf),
+      .o_wsum      (o_wsum),
+      .i_wsum_ready(i_wsum_ready),
+      .i_clear     (i_clear),
+      .o_busy      (sum_busy)
+  );
+
+  // Idle once only a swap or a sum handshake can move anything
+  assign o_idle = !rd_busy_r && !(|tag_valid_r) && !(|(slot_busy_r & ~slot_ready_r)) && !set_busy
+      && !sum_busy;
+
+  // Round and the depthwise lane select are not used by the INT8 sets
+  logic unused_kreq;
+  assign unused_kreq = ^{i_kreq.round, i_kreq.dw_lane};
+
+  // Assertions
+  a_kreq_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_kreq_valid && !o_kreq_ready |=> i_kreq_valid && $stable(
+      i_kreq
+  ));
+
+  a_int8_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_kreq_valid |-> !i_kreq.fp16 && (i_kreq.mode != MODE_WINO4));
+
+  a_known_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_kreq_valid |-> i_kreq.mode inside {MODE_DIRECT, MODE_WINO2, MODE_DW, MODE_CONV1,
+      MODE_MATMUL});
+
+  a_tap_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_kreq_valid && (i_kreq.mode inside {MODE_DIRECT, MODE_DW}) |-> i_kreq.tap < 4'(TAPS));
+
+  a_no_accept_while_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !slot_busy_r[alloc_r]);
+
+  a_read_return :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ret_valid == i_wbr_rvalid);
+
+  a_pending_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r <= pending_t'(WSUM_DEPTH));
+
+  a_wsum_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      o_wsum_valid && !i_wsum_ready |=> o_wsum_valid && $stable(
+      o_wsum
+  ) && $stable(
+      o_wsum_buf
+  ));
 
 endmodule

@@ -1,0 +1,6 @@
+rtl/pnp_pkg.sv
+rtl/pnp_ktx_pkg.sv
+rtl/pnp_ktx_set.sv
+rtl/pnp_ktx_sum.sv
+rtl/pnp_ktx.sv
+dv/ktx/tb_pnp_ktx.sv

@@ -1,0 +1,622 @@
+// Kernel transform unit testbench
+
+module tb_pnp_ktx;
+  import pnp_pkg::*;
+
+  localparam int unsigned HALF_PERIOD = 5;
+  localparam int unsigned WBUF_WORDS = 2 * WBUF_HALF_WORDS;
+  localparam int unsigned WORD_BYTES = WBUF_WW / 8;
+  localparam int unsigned SET_BUDGET = 16;
+  localparam int unsigned WATCHDOG = 200000;
+  localparam int unsigned STALL_LIMIT = 5000;
+
+  // F(2x2,3x3) kernel matrix scaled by two
+  localparam int G2[4][3] = '{'{2, 0, 0}, '{1, 1, 1}, '{1, -1, 1}, '{0, 0, 2}};
+
+  typedef struct {
+    mode_e mode;
+    logic half;
+    int word;
+    int tap;
+    logic [LANES-1:0] in_mask;
+    bit sum_clear;
+    bit sum_last;
+    bit buffer;
+  } pass_s;
+
+  typedef struct {
+    int w[GROUPS][LANES][LANES];
+    mode_e mode;
+  } set_s;
+
+  typedef struct {
+    int s[LANES];
+    bit buffer;
+  } sums_s;
+
+  typedef enum int {
+    PHASE_RANDOM,
+    PHASE_THROUGHPUT
+  } phase_e;
+
+  logic clk;
+  logic rst_n;
+  logic kreq_valid;
+  kreq_t kreq;
+  logic kreq_ready;
+  logic kset_full;
+  logic wbr_valid;
+  wbuf_addr_t wbr_addr;
+  wbuf_word_t [1:0] wbr_rdata;
+  logic wbr_rvalid;
+  logic wset_valid;
+  logic [3:0] wset_group;
+  logic wset_all;
+  wset_t wset_data;
+  logic swapped;
+  logic wsum_valid;
+  logic wsum_buf;
+  wsums_t wsum;
+  logic wsum_ready;
+  logic clear;
+  logic idle;
+
+  pnp_ktx dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_kreq_valid(kreq_valid),
+      .i_kreq      (kreq),
+      .o_kreq_ready(kreq_ready),
+      .o_kset_full (kset_full),
+      .o_wbr_valid (wbr_valid),
+      .o_wbr_addr  (wbr_addr),
+      .i_wbr_rdata (wbr_rdata),
+      .i_wbr_rvalid(wbr_rvalid),
+      .o_wset_valid(wset_valid),
+      .o_wset_group(wset_group),
+      .o_wset_all  (wset_all),
+      .o_wset_data (wset_data),
+      .i_swapped   (swapped),
+      .o_wsum_valid(wsum_valid),
+      .o_wsum_buf  (wsum_buf),
+      .o_wsum      (wsum),
+      .i_wsum_ready(wsum_ready),
+      .i_clear     (clear),
+      .o_idle      (idle)
+  );
+
+  // Weight buffer contents and the reads in flight
+  wbuf_word_t wbuf[WBUF_WORDS];
+  bit rd_pipe_valid[WBUF_RD_LAT];
+  wbuf_addr_t rd_pipe_addr[WBUF_RD_LAT];
+
+  // Passes waiting to be requested, and expected sets and sums
+  pass_s todo[$];
+  set_s exp_sets[$];
+  sums_s exp_sums[$];
+  int acc_sum[LANES];
+  bit acc_open;
+  bit next_buffer;
+
+  // Array model: shadow set and swap control
+  int shadow[GROUPS][LANES][LANES];
+  logic [GROUPS-1:0] shadow_written;
+  bit shadow_taken;
+  int swap_wait;
+  int swap_delay_max;
+  int swap_cycle;
+  int full_seen_cycle;
+
+  int cycle;
+  int errors;
+  int passes_accepted;
+  int sets_checked;
+  int sums_checked;
+  int mode_count[8];
+  int budget_worst;
+  int budget_samples;
+  int ready_prob;
+  int gap_prob;
+  phase_e phase;
+  int last_progress;
+  int tp_start_cycle;
+  int tp_start_sets;
+  bit hold_reset;
+  bit do_clear;
+  bit kreq_taken;
+
+  task automatic fail(string what);
+    errors++;
+    $display("TEST FAILED: cycle %0d: %s", cycle, what);
+    if (errors > 20) begin
+      $display("TEST FAILED: too many errors");
+      $finish;
+    end
+  endtask
+
+  function automatic int raw_byte(pass_s p, int b);
+    int a;
+    logic [7:0] v;
+    a = (p.half ? WBUF_HALF_WORDS : 0) + ((p.word + b / WORD_BYTES) % WBUF_HALF_WORDS);
+    v = wbuf[a][(b%WORD_BYTES)*8+:8];
+    return int'($signed(v));
+  endfunction
+
+  // Raw weight of output lane o, input lane i and tap t, zero where the block has none
+  function automatic int weight(pass_s p, int o, int i, int t);
+    case (p.mode)
+      MODE_DIRECT, MODE_WINO2: return raw_byte(p, (o * LANES + i) * 9 + t);
+      MODE_DW: return (o == i) ? raw_byte(p, o * 9 + t) : 0;
+      default: return (t == 0) ? raw_byte(p, o * LANES + i) : 0;
+    endcase
+  endfunction
+
+  // Expected shadow set of a pass, every group
+  function automatic set_s expected_set(pass_s p);
+    set_s e;
+    e.mode = p.mode;
+    for (int o = 0; o < LANES; o++) begin
+      for (int i = 0; i < LANES; i++) begin
+        int g[3][3];
+        int u[4][4];
+        for (int t = 0; t < 9; t++) begin
+          g[t/3][t%3] = weight(p, o, i, t);
+        end
+        for (int r = 0; r < 4; r++) begin
+          for (int c = 0; c < 4; c++) begin
+            u[r][c] = 0;
+            for (int a = 0; a < 3; a++) begin
+              for (int b = 0; b < 3; b++) begin
+                u[r][c] += G2[r][a] * g[a][b] * G2[c][b];
+              end
+            end
+          end
+        end
+        for (int grp = 0; grp < GROUPS; grp++) begin
+          int v;
+          case (p.mode)
+            MODE_WINO2: v = u[grp/4][grp%4];
+            MODE_DIRECT, MODE_DW: v = g[p.tap/3][p.tap%3];
+            default: v = g[0][0];
+          endcase
+          e.w[grp][o][i] = p.in_mask[i] ? v : 0;
+        end
+      end
+    end
+    return e;
+  endfunction
+
+  // Raw weight sums of one pass
+  task automatic add_pass_sums(pass_s p);
+    for (int o = 0; o < LANES; o++) begin
+      for (int i = 0; i < LANES; i++) begin
+        if (!p.in_mask[i]) continue;
+        case (p.mode)
+          MODE_WINO2: for (int t = 0; t < 9; t++) acc_sum[o] += weight(p, o, i, t);
+          MODE_DIRECT, MODE_DW: acc_sum[o] += weight(p, o, i, p.tap);
+          default: acc_sum[o] += weight(p, o, i, 0);
+        endcase
+      end
+    end
+  endtask
+
+  // Queue an accumulation of passes of one mode
+  task automatic plan_accumulation(mode_e mode, int passes);
+    logic [LANES-1:0] mask;
+    logic half;
+    mask = ($urandom_range(3) == 0) ? 8'($urandom()) : 8'hFF;
+    if ($urandom_range(9) == 0) mask = 8'h00;
+    half = 1'($urandom());
+    for (int n = 0; n < passes; n++) begin
+      pass_s p;
+      int words;
+      p.mode = mode;
+      p.half = half;
+      words  = (mode == MODE_CONV1 || mode == MODE_MATMUL) ? 2 : (mode == MODE_DW) ? 3 : 18;
+      p.word = $urandom_range(WBUF_HALF_WORDS - 1);
+      if ($urandom_range(3) != 0) p.word = $urandom_range(WBUF_HALF_WORDS - words);
+      p.tap = (mode == MODE_DIRECT || mode == MODE_DW) ? (n % 9) : $urandom_range(15);
+      if ((mode == MODE_DIRECT || mode == MODE_DW) && ($urandom_range(3) == 0)) begin
+        p.tap = $urandom_range(8);
+      end
+      p.in_mask = mask;
+      p.sum_clear = (n == 0);
+      p.sum_last = (n == passes - 1);
+      p.buffer = next_buffer;
+      todo.push_back(p);
+    end
+    next_buffer = !next_buffer;
+  endtask
+
+  function automatic mode_e random_mode();
+    case ($urandom_range(
+        4
+    ))
+      0: return MODE_DIRECT;
+      1: return MODE_WINO2;
+      2: return MODE_DW;
+      3: return MODE_CONV1;
+      default: return MODE_MATMUL;
+    endcase
+  endfunction
+
+  task automatic plan_random(int count);
+    for (int n = 0; n < count; n++) begin
+      mode_e mode;
+      mode = random_mode();
+      plan_accumulation(mode, (mode == MODE_DIRECT || mode == MODE_DW) ? 9 * (1 + $urandom_range(1
+                        )) : 1 + $urandom_range(4));
+    end
+  endtask
+
+  // Drive the request at the head of the plan
+  task automatic drive_request();
+    if (kreq_taken) begin
+      kreq_valid = 1'b0;
+      kreq_taken = 1'b0;
+    end
+    if (!rst_n || clear || (todo.size() == 0)) begin
+      kreq_valid = 1'b0;
+      return;
+    end
+    if (kreq_valid) begin
+      return;
+    end
+    if ((gap_prob > 0) && ($urandom_range(99) < gap_prob)) begin
+      return;
+    end
+    kreq_valid = 1'b1;
+    kreq = '0;
+    kreq.mode = todo[0].mode;
+    kreq.half = todo[0].half;
+    kreq.word = 12'(todo[0].word);
+    kreq.tap = 4'(todo[0].tap);
+    kreq.in_mask = todo[0].in_mask;
+    kreq.sum_clear = todo[0].sum_clear;
+    kreq.sum_last = todo[0].sum_last;
+    kreq.buffer = todo[0].buffer;
+    kreq.round = 2'($urandom());
+    kreq.dw_lane = 3'($urandom());
+  endtask
+
+  // Weight buffer model with the fixed read latency
+  task automatic drive_wbuf();
+    wbr_rvalid = rd_pipe_valid[WBUF_RD_LAT-1];
+    if (rd_pipe_valid[WBUF_RD_LAT-1]) begin
+      wbuf_addr_t a;
+      a = rd_pipe_addr[WBUF_RD_LAT-1];
+      wbr_rdata[0] = wbuf[a];
+      wbr_rdata[1] = wbuf[{a[12], a[11:0]+12'd1}];
+    end else begin
+      wbr_rdata = 'x;
+    end
+  endtask
+
+  task automatic sample_wbuf();
+    for (int s = WBUF_RD_LAT - 1; s > 0; s--) begin
+      rd_pipe_valid[s] = rd_pipe_valid[s-1];
+      rd_pipe_addr[s]  = rd_pipe_addr[s-1];
+    end
+    rd_pipe_valid[0] = rst_n && wbr_valid;
+    rd_pipe_addr[0]  = wbr_addr;
+  endtask
+
+  // Compare the complete shadow set with the oldest expected set
+  task automatic check_shadow();
+    set_s e;
+    if (exp_sets.size() == 0) begin
+      fail("shadow set full with no pass accepted");
+      return;
+    end
+    e = exp_sets.pop_front();
+    if (shadow_written != '1) begin
+      fail($sformatf("shadow set full with groups %h written", shadow_written));
+    end
+    for (int grp = 0; grp < GROUPS; grp++) begin
+      for (int o = 0; o < LANES; o++) begin
+        for (int i = 0; i < LANES; i++) begin
+          if (shadow[grp][o][i] != e.w[grp][o][i]) begin
+            fail($sformatf(
+                 "%s set group %0d weight [%0d][%0d] is %0d, expected %0d",
+                 e.mode.name(),
+                 grp,
+                 o,
+                 i,
+                 shadow[grp][o][i],
+                 e.w[grp][o][i]
+                 ));
+            return;
+          end
+        end
+      end
+    end
+    sets_checked++;
+    mode_count[int'(e.mode)]++;
+    shadow_written = '0;
+  endtask
+
+  // Sample the outputs of this cycle
+  task automatic sample_cycle();
+    // Requests accepted
+    if (kreq_valid && kreq_ready) begin
+      pass_s p;
+      p = todo.pop_front();
+      exp_sets.push_back(expected_set(p));
+      if (p.sum_clear) begin
+        for (int o = 0; o < LANES; o++) acc_sum[o] = 0;
+        acc_open = 1'b1;
+      end
+      if (!acc_open) fail("pass without an open accumulation");
+      add_pass_sums(p);
+      if (p.sum_last) begin
+        sums_s s;
+        for (int o = 0; o < LANES; o++) s.s[o] = acc_sum[o];
+        s.buffer = p.buffer;
+        exp_sums.push_back(s);
+        acc_open = 1'b0;
+      end
+      passes_accepted++;
+      last_progress = cycle;
+      kreq_taken = 1'b1;
+    end
+
+    // Shadow writes
+    if (wset_valid) begin
+      if (kset_full && !swapped) begin
+        fail("shadow written while full");
+      end
+      for (int grp = 0; grp < GROUPS; grp++) begin
+        if (wset_all || (int'(wset_group) == grp)) begin
+          if (shadow_written[grp]) fail($sformatf("group %0d written twice", grp));
+          shadow_written[grp] = 1'b1;
+          for (int o = 0; o < LANES; o++) begin
+            for (int i = 0; i < LANES; i++) begin
+              shadow[grp][o][i] = int'(wset_data[o][i]);
+            end
+          end
+        end
+      end
+    end
+
+    // Sums taken by post-processing
+    if (wsum_valid && wsum_ready) begin
+      sums_s e;
+      if (exp_sums.size() == 0) begin
+        fail("weight sums offered with no accumulation closed");
+      end else begin
+        e = exp_sums.pop_front();
+        if (wsum_buf != e.buffer)
+          fail($sformatf("sum buffer %0d, expected %0d", wsum_buf, e.buffer));
+        for (int o = 0; o < LANES; o++) begin
+          if (int'(wsum[o]) != e.s[o]) begin
+            fail($sformatf("weight sum of lane %0d is %0d, expected %0d", o, wsum[o], e.s[o]));
+          end
+        end
+        sums_checked++;
+        last_progress = cycle;
+      end
+    end
+
+    // The sequencer needs a falling o_kset_full after each swap
+    if ((swap_cycle >= 0) && (cycle == swap_cycle + 1) && kset_full) begin
+      fail("o_kset_full did not fall after the swap");
+    end
+
+    // Set completion and the swap budget
+    if (kset_full && !shadow_taken && !swapped) begin
+      check_shadow();
+      shadow_taken = 1'b1;
+      full_seen_cycle = cycle;
+      if (swap_cycle >= 0) begin
+        int took;
+        took = cycle - swap_cycle;
+        if ((phase == PHASE_THROUGHPUT) && (sets_checked - tp_start_sets > 2)) begin
+          budget_samples++;
+          if (took > budget_worst) budget_worst = took;
+          if (took > SET_BUDGET) begin
+            fail($sformatf("set complete %0d cycles after the swap, budget %0d", took, SET_BUDGET));
+          end
+        end
+      end
+      swap_wait = (swap_delay_max == 0) ? 0 : $urandom_range(swap_delay_max);
+      last_progress = cycle;
+    end
+
+    sample_wbuf();
+  endtask
+
+  // Array model: take the set after a delay, then report the swap a cycle later
+  task automatic drive_swap();
+    swapped = 1'b0;
+    if (!rst_n || clear || !shadow_taken) return;
+    if (swap_wait > 0) begin
+      swap_wait--;
+      return;
+    end
+    swapped = 1'b1;
+    shadow_taken = 1'b0;
+    swap_cycle = cycle;
+  endtask
+
+  task automatic forget_all();
+    todo.delete();
+    exp_sets.delete();
+    exp_sums.delete();
+    acc_open = 1'b0;
+    shadow_written = '0;
+    shadow_taken = 1'b0;
+    swap_cycle = -1;
+    kreq_taken = 1'b1;
+    for (int s = 0; s < WBUF_RD_LAT; s++) rd_pipe_valid[s] = 1'b0;
+  endtask
+
+  // Run one cycle: drive after the falling edge, sample before the rising one
+  task automatic step();
+    @(negedge clk);
+    cycle++;
+    rst_n = !hold_reset;
+    clear = do_clear;
+    do_clear = 1'b0;
+    drive_wbuf();
+    drive_swap();
+    drive_request();
+    wsum_ready = ($urandom_range(99) < ready_prob);
+    #(HALF_PERIOD - 1);
+    if (rst_n && !clear) sample_cycle();
+    if (cycle - last_progress > STALL_LIMIT) begin
+      $display("TEST FAILED: no progress for %0d cycles", STALL_LIMIT);
+      $finish;
+    end
+  endtask
+
+  task automatic run_until_drained(int limit);
+    int n;
+    n = 0;
+    while (((todo.size() != 0) || (exp_sets.size() != 0) || (exp_sums.size() != 0)) && (n < limit)) begin
+      step();
+      n++;
+    end
+    if (n >= limit) fail("plan did not drain");
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
+
+  // Cycle watchdog
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("TEST FAILED: watchdog expired after %0d cycles", WATCHDOG);
+    $finish;
+  end
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    passes_accepted = 0;
+    sets_checked = 0;
+    sums_checked = 0;
+    budget_worst = 0;
+    budget_samples = 0;
+    last_progress = 0;
+    next_buffer = 1'b0;
+    for (int m = 0; m < 8; m++) mode_count[m] = 0;
+    for (int a = 0; a < WBUF_WORDS; a++) begin
+      for (int b = 0; b < WBUF_WW / 32; b++) wbuf[a][b*32+:32] = $urandom();
+    end
+    for (int a = 0; a < 64; a++) begin
+      wbuf[$urandom_range(WBUF_WORDS-1)] = ($urandom_range(1) == 0) ?
+          {WBUF_WW / 8{8'h80}} : {WBUF_WW / 8{8'h7F}};
+    end
+    kreq_valid = 1'b0;
+    kreq = '0;
+    swapped = 1'b0;
+    wsum_ready = 1'b0;
+    clear = 1'b0;
+    wbr_rvalid = 1'b0;
+    wbr_rdata = '0;
+    forget_all();
+
+    hold_reset = 1'b1;
+    do_clear = 1'b0;
+    rst_n = 1'b0;
+    repeat (4) step();
+    hold_reset = 1'b0;
+
+    // Random passes, delays and back-pressure
+    phase = PHASE_RANDOM;
+    $display("ktx test: random passes in every INT8 mode");
+    ready_prob = 60;
+    gap_prob = 30;
+    swap_delay_max = 20;
+    plan_random(60);
+    run_until_drained(60000);
+
+    // Hold the sums for a long time while weights keep loading
+    $display("cycle %0d: sums held back while sets keep loading", cycle);
+    ready_prob = 0;
+    swap_delay_max = 3;
+    plan_accumulation(MODE_CONV1, 1);
+    plan_accumulation(MODE_WINO2, 1);
+    plan_accumulation(MODE_CONV1, 1);
+    plan_accumulation(MODE_CONV1, 2);
+    plan_accumulation(MODE_WINO2, 2);
+    plan_accumulation(MODE_DW, 9);
+    for (int n = 0; n < 600; n++) step();
+    ready_prob = 100;
+    run_until_drained(20000);
+
+    // Clear while idle with a set waiting for the array
+    $display("cycle %0d: clear with a full set and sums waiting", cycle);
+    ready_prob = 0;
+    swap_delay_max = 1000000;
+    plan_accumulation(MODE_WINO2, 3);
+    plan_accumulation(MODE_CONV1, 1);
+    for (int n = 0; n < 300; n++) step();
+    while (!idle) step();
+    do_clear = 1'b1;
+    forget_all();
+    step();
+    step();
+    if (kset_full || wsum_valid || !idle) fail("clear left a set or sums behind");
+    ready_prob = 60;
+    swap_delay_max = 20;
+    plan_random(10);
+    run_until_drained(20000);
+
+    // Reset in the middle of traffic, then a request in the first cycle after it
+    $display("cycle %0d: reset in traffic", cycle);
+    plan_random(10);
+    for (int n = 0; n < 40 + $urandom_range(80); n++) step();
+    hold_reset = 1'b1;
+    forget_all();
+    repeat (1 + $urandom_range(3)) step();
+    hold_reset = 1'b0;
+    plan_random(10);
+    run_until_drained(20000);
+
+    // Back-to-back F(2x2) sets against the swap budget
+    phase = PHASE_THROUGHPUT;
+    $display("cycle %0d: back-to-back sets, swap as soon as each is full", cycle);
+    ready_prob = 100;
+    gap_prob = 0;
+    swap_delay_max = 0;
+    tp_start_cycle = cycle;
+    tp_start_sets = sets_checked;
+    for (int n = 0; n < 40; n++) plan_accumulation(MODE_WINO2, 1 + $urandom_range(7));
+    run_until_drained(20000);
+    $display(
+        "cycle %0d: %0d F(2x2) sets in %0d cycles, worst swap to full %0d cycles over %0d sets",
+        cycle, sets_checked - tp_start_sets, cycle - tp_start_cycle, budget_worst, budget_samples);
+    budget_samples = 0;
+    budget_worst   = 0;
+    tp_start_cycle = cycle;
+    tp_start_sets  = sets_checked;
+    for (int n = 0; n < 20; n++) plan_accumulation(MODE_DIRECT, 9);
+    run_until_drained(20000);
+    $display("cycle %0d: %0d direct sets in %0d cycles, worst swap to full %0d cycles", cycle,
+             sets_checked - tp_start_sets, cycle - tp_start_cycle, budget_worst);
+
+    for (int n = 0; n < 20; n++) step();
+    $display("ktx test: %0d passes, %0d sets and %0d sums checked", passes_accepted, sets_checked,
+             sums_checked);
+    $display("ktx test: sets by mode: direct %0d, F(2x2) %0d, depthwise %0d, 1x1 %0d, matmul %0d",
+             mode_count[MODE_DIRECT], mode_count[MODE_WINO2], mode_count[MODE_DW],
+             mode_count[MODE_CONV1], mode_count[MODE_MATMUL]);
+    if ((sets_checked < 200) || (sums_checked < 50) || (budget_samples < 100)) begin
+      fail("too few sets, sums or budget samples were checked");
+    end
+    for (int m = 0; m < 6; m++) begin
+      if ((m != int'(MODE_WINO4)) && (mode_count[m] < 5)) fail($sformatf("mode %0d barely run", m));
+    end
+    if (idle !== 1'b1) fail("unit not idle at the end");
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,254 @@
+// Kernel transform set builder
+
+module pnp_ktx_set
+  import pnp_pkg::*;
+  import pnp_ktx_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_pass_valid,
+    input pass_t i_pass,
+    input raw_t i_raw,
+    input logic i_sum_room,
+    output logic o_pass_start,
+    output logic o_pass_done,
+    output logic o_wset_valid,
+    output logic [3:0] o_wset_group,
+    output logic o_wset_all,
+    output wset_t o_wset_data,
+    input logic i_swapped,
+    output logic o_kset_full,
+    output logic o_sum_valid,
+    output logic o_sum_clear,
+    output logic o_sum_last,
+    output logic o_sum_buf,
+    input logic i_clear,
+    output logic o_busy
+);
+
+  localparam int unsigned GROUP_W = 4;
+  localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(GROUPS - 1);
+
+  // U[1][1] of (2G)g(2G)^T is the plain sum of the nine taps
+  localparam logic [GROUP_W-1:0] SUM_GROUP = GROUP_W'(5);
+
+  typedef logic [GROUP_W-1:0] group_t;
+
+  logic winograd;
+  logic pass_last_group;
+  logic issue;
+  group_t group_r;
+  logic [1:0] row;
+
+  trows_t trows;
+  logic s1_valid_r;
+  group_t s1_group_r;
+  logic s1_all_r;
+  logic s1_last_r;
+  logic s1_sum_r;
+  logic s1_sum_clear_r;
+  logic s1_sum_last_r;
+  logic s1_buffer_r;
+  trows_t s1_trows_r;
+  logic s1_ready;
+
+  wset_t set_nxt;
+  logic s2_valid_r;
+  group_t s2_group_r;
+  logic s2_all_r;
+  logic s2_last_r;
+  logic s2_sum_r;
+  logic s2_sum_clear_r;
+  logic s2_sum_last_r;
+  logic s2_buffer_r;
+  wset_t s2_set_r;
+  logic s2_ready;
+
+  logic writable;
+  logic write;
+  logic full_r;
+  logic held_r;
+
+  // Step through the groups of a pass, one a cycle
+  assign winograd = (i_pass.mode == MODE_WINO2);
+  assign pass_last_group = winograd ? (group_r == LAST_GROUP) : 1'b1;
+  assign issue = i_pass_valid && s1_ready && ((group_r != '0) || !i_pass.sum_last || i_sum_room);
+  assign o_pass_start = issue && (group_r == '0);
+  assign o_pass_done = issue && pass_last_group;
+  assign row = group_r[3:2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      group_r <= '0;
+    end else if (issue) begin
+      group_r <= pass_last_group ? '0 : group_r + group_t'(1);
+    end
+  end
+
+  // Stage 1: one row of (2G)g per kernel, or the selected tap
+  always_comb begin
+    for (int o = 0; o < LANES; o++) begin
+      for (int i = 0; i < LANES; i++) begin
+        int k;
+        k = o * LANES + i;
+        trows[o][i] = '0;
+        case (i_pass.mode)
+          MODE_WINO2: begin
+            for (int j = 0; j < 3; j++) begin
+              case (row)
+                2'd0: trows[o][i][j] = (trow_t'(i_raw[k*TAPS+j]) <<< 1);
+                2'd1:
+                trows[o][i][j] = trow_t'(i_raw[k*TAPS+j]) + trow_t'(i_raw[k*TAPS+3+j])
+                    + trow_t'(i_raw[k*TAPS+6+j]);
+                2'd2:
+                trows[o][i][j] = trow_t'(i_raw[k*TAPS+j]) - trow_t'(i_raw[k*TAPS+3+j])
+                    + trow_t'(i_raw[k*TAPS+6+j]);
+                default: trows[o][i][j] = (trow_t'(i_raw[k*TAPS+6+j]) <<< 1);
+              endcase
+            end
+          end
+          MODE_CONV1, MODE_MATMUL: begin
+            trows[o][i][0] = trow_t'(i_raw[k]);
+          end
+          MODE_DW: begin
+            for (int t = 0; t < TAPS; t++) begin
+              if ((o == i) && (i_pass.tap == 4'(t))) begin
+                trows[o][i][0] = trow_t'(i_raw[o*TAPS+t]);
+              end
+            end
+          end
+          default: begin
+            for (int t = 0; t < TAPS; t++) begin
+              if (i_pass.tap == 4'(t)) begin
+                trows[o][i][0] = trow_t'(i_raw[k*TAPS+t]);
+              end
+            end
+          end
+        endcase
+        if (!i_pass.in_mask[i]) begin
+          trows[o][i] = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      s1_valid_r <= 1'b0;
+    end else if (s1_ready) begin
+      s1_valid_r <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue && s1_ready) begin
+      s1_group_r <= group_r;
+      s1_all_r <= !winograd;
+      s1_last_r <= pass_last_group;
+      s1_sum_r <= !winograd || (group_r == SUM_GROUP);
+      s1_sum_clear_r <= i_pass.sum_clear;
+      s1_sum_last_r <= i_pass.sum_last;
+      s1_buffer_r <= i_pass.buffer;
+      s1_trows_r <= trows;
+    end
+  end
+
+  assign s1_ready = !s1_valid_r || s2_ready;
+
+  // Stage 2: finish U = ((2G)g)(2G)^T for the group column
+  always_comb begin
+    for (int o = 0; o < LANES; o++) begin
+      for (int i = 0; i < LANES; i++) begin
+        if (s1_all_r) begin
+          set_nxt[o][i] = wreg_t'(s1_trows_r[o][i][0]);
+        end else begin
+          case (s1_group_r[1:0])
+            2'd0: set_nxt[o][i] = (wreg_t'(s1_trows_r[o][i][0]) <<< 1);
+            2'd1:
+            set_nxt[o][i] = wreg_t'(s1_trows_r[o][i][0]) + wreg_t'(s1_trows_r[o][i][1])
+                + wreg_t'(s1_trows_r[o][i][2]);
+            2'd2:
+            set_nxt[o][i] = wreg_t'(s1_trows_r[o][i][0]) - wreg_t'(s1_trows_r[o][i][1])
+                + wreg_t'(s1_trows_r[o][i][2]);
+            default: set_nxt[o][i] = (wreg_t'(s1_trows_r[o][i][2]) <<< 1);
+          endcase
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      s2_valid_r <= 1'b0;
+    end else if (s2_ready) begin
+      s2_valid_r <= s1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r && s2_ready) begin
+      s2_group_r <= s1_group_r;
+      s2_all_r <= s1_all_r;
+      s2_last_r <= s1_last_r;
+      s2_sum_r <= s1_sum_r;
+      s2_sum_clear_r <= s1_sum_clear_r;
+      s2_sum_last_r <= s1_sum_last_r;
+      s2_buffer_r <= s1_buffer_r;
+      s2_set_r <= set_nxt;
+    end
+  end
+
+  // Write the shadow set; the array copies it the cycle before i_swapped
+  assign writable = (!full_r && !held_r) || i_swapped;
+  assign write = s2_valid_r && writable;
+  assign s2_ready = !s2_valid_r || writable;
+
+  // Drop o_kset_full for a cycle after every swap, even when a one-write set
+  // lands in the swap cycle, because the sequencer tells a new set from the
+  // one it already swapped in only by o_kset_full falling.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      full_r <= 1'b0;
+      held_r <= 1'b0;
+    end else begin
+      full_r <= (full_r && !i_swapped) || (write && s2_last_r && !i_swapped) || held_r;
+      held_r <= write && s2_last_r && i_swapped;
+    end
+  end
+
+  assign o_wset_valid = write;
+  assign o_wset_group = s2_group_r;
+  assign o_wset_all = s2_all_r;
+  assign o_wset_data = s2_set_r;
+  assign o_kset_full = full_r;
+
+  // Hand the summing group to the weight sums as it is written
+  assign o_sum_valid = write && s2_sum_r;
+  assign o_sum_clear = s2_sum_clear_r;
+  assign o_sum_last = s2_sum_last_r;
+  assign o_sum_buf = s2_buffer_r;
+
+  assign o_busy = issue || (s1_valid_r && s2_ready) || write || held_r;
+
+  // Assertions
+  a_no_write_while_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wset_valid |-> (!full_r && !held_r) || i_swapped);
+
+  a_full_falls_after_swap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swapped |=> !o_kset_full);
+
+  a_swap_of_full_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swapped |-> full_r);
+
+  a_groups_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wset_valid && !o_wset_all && !s2_last_r |=> !o_wset_valid || (o_wset_group == $past(
+      o_wset_group
+  ) + group_t'(1)));
+
+  a_pass_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      (group_r != '0) |-> i_pass_valid);
+
+endmodule
