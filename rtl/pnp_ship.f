@@ -15,5 +15,7 @@ rtl/pnp_ktx_sum.sv
 rtl/pnp_ktx.sv
 rtl/pnp_mac.sv
 rtl/pnp_acc.sv
+rtl/pnp_vpu_lane.sv
+rtl/pnp_vpu_pack.sv
 rtl/pnp_vpu.sv
 rtl/pnp_top.sv
