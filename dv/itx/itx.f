@@ -1,0 +1,5 @@
+rtl/pnp_pkg.sv
+rtl/pnp_itx_fetch.sv
+rtl/pnp_itx_window.sv
+rtl/pnp_itx.sv
+dv/itx/tb_pnp_itx.sv

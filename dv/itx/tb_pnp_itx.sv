@@ -1,0 +1,622 @@
+// Input transform testbench
+
+module tb_pnp_itx;
+  import pnp_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned MEM_WORDS = 1 << SPAD_AW;
+  localparam int unsigned PIXEL_W = 8;
+
+  typedef struct {
+    step_t step;
+    vin_t  data;
+  } expect_t;
+
+  logic clk;
+  logic rst_n;
+  logic step_valid;
+  step_t step;
+  logic step_ready;
+  logic [ITX_PORTS-1:0] sp_valid;
+  spad_addr_t [ITX_PORTS-1:0] sp_addr;
+  logic [ITX_PORTS-1:0] sp_gnt;
+  spad_word_t [ITX_PORTS-1:0] sp_rdata;
+  logic [ITX_PORTS-1:0] sp_rvalid;
+  logic v_valid;
+  step_t v_step;
+  vin_t v_data;
+  logic retire_valid;
+  logic retire_task_last;
+  logic clear;
+  logic idle;
+
+  // Scratchpad model
+  spad_word_t mem[MEM_WORDS];
+  logic [SPAD_BANKS-1:0] bank_busy_r;
+  int grant_pct;
+  int start_lane_r;
+  logic [ITX_PORTS-1:0] pipe_valid_r[SPAD_RD_LAT];
+  spad_word_t [ITX_PORTS-1:0] pipe_data_r[SPAD_RD_LAT];
+
+  // Checking state
+  // Loop bounds held in variables so that the simulator compiles loops instead of unrolling them
+  int lanes_n;
+  int groups_n;
+  int wino_n;
+
+  int cycle;
+  int errors;
+  int checked;
+  int steps_accepted;
+  int steps_out;
+  int retired;
+  longint reads_granted;
+  longint reads_expected;
+  longint reads_least;
+  bit reads_exact;
+  expect_t expected[$];
+  logic retire_expected[$];
+  step_t pending[$];
+  int valid_pct;
+  bit have_previous;
+  step_t previous;
+
+  pnp_itx dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_step_valid(step_valid),
+      .i_step(step),
+      .o_step_ready(step_ready),
+      .o_sp_valid(sp_valid),
+      .o_sp_addr(sp_addr),
+      .i_sp_gnt(sp_gnt),
+      .i_sp_rdata(sp_rdata),
+      .i_sp_rvalid(sp_rvalid),
+      .o_v_valid(v_valid),
+      .o_v_step(v_step),
+      .o_v_data(v_data),
+      .o_retire_valid(retire_valid),
+      .o_retire_task_last(retire_task_last),
+      .i_clear(clear),
+      .o_idle(idle)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Stop a hung run
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG_CYCLES);
+    $finish;
+  end
+
+  // Grant one lane per bank, after other requesters took some banks
+  always_comb begin
+    logic [SPAD_BANKS-1:0] taken;
+    taken  = bank_busy_r;
+    sp_gnt = '0;
+    for (int n = 0; n < ITX_PORTS; n++) begin
+      int lane;
+      int bank;
+      lane = (start_lane_r + n) % ITX_PORTS;
+      bank = int'(sp_addr[lane]) % SPAD_BANKS;
+      if (sp_valid[lane] && !taken[bank]) begin
+        sp_gnt[lane] = 1'b1;
+        taken[bank]  = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < SPAD_BANKS; b++) begin
+      bank_busy_r[b] <= ($urandom_range(99, 0) >= grant_pct);
+    end
+    start_lane_r <= $urandom_range(ITX_PORTS - 1, 0);
+    if (!rst_n) begin
+      for (int s = 0; s < SPAD_RD_LAT; s++) pipe_valid_r[s] <= '0;
+    end else begin
+      for (int j = 0; j < ITX_PORTS; j++) begin
+        pipe_valid_r[0][j] <= sp_valid[j] && sp_gnt[j];
+        pipe_data_r[0][j] <= (sp_valid[j] && sp_gnt[j]) ? mem[sp_addr[j]] : spad_word_t'({4{$urandom}});
+      end
+      for (int s = 1; s < SPAD_RD_LAT; s++) begin
+        pipe_valid_r[s] <= pipe_valid_r[s-1];
+        pipe_data_r[s]  <= pipe_data_r[s-1];
+      end
+    end
+  end
+
+  assign sp_rvalid = pipe_valid_r[SPAD_RD_LAT-1];
+  assign sp_rdata  = pipe_data_r[SPAD_RD_LAT-1];
+
+  // Pixel (x, y) lane i of a plane, as the window definition reads it
+  function automatic logic signed [PIXEL_W-1:0] pixel(step_t s, int x, int y, int i);
+    spad_addr_t word;
+    word = s.plane_base + spad_addr_t'(y * int'(s.row_pitch) + (x >> 1));
+    if (!s.lane_mask[i]) return '0;
+    return mem[word][(x%2)*64+i*PIXEL_W+:PIXEL_W];
+  endfunction
+
+  // Independent window computation
+  function automatic vin_t window_of(step_t s);
+    vin_t v;
+    int   bt[4][4];
+    bt = '{'{1, 0, -1, 0}, '{0, 1, 1, 0}, '{0, -1, 1, 0}, '{0, 1, 0, -1}};
+    for (int g = 0; g < groups_n; g++) begin
+      for (int i = 0; i < lanes_n; i++) begin
+        if (s.mode == MODE_WINO2) begin
+          int r;
+          int c;
+          int sum;
+          r   = g / 4;
+          c   = g % 4;
+          sum = 0;
+          for (int y = 0; y < wino_n; y++) begin
+            for (int x = 0; x < wino_n; x++) begin
+              sum += bt[r][y] * int'(pixel(s, int'(s.ix) + x, int'(s.iy) + y, i)) * bt[c][x];
+            end
+          end
+          v[g][i] = elem_t'(sum);
+        end else begin
+          v[g][i] = elem_t'(pixel(s, int'(s.ix) + g * (s.stride2 ? 2 : 1), int'(s.iy), i));
+        end
+      end
+    end
+    return v;
+  endfunction
+
+  // Words of one window row, as word columns
+  function automatic void row_columns(step_t s, output int first, output int last);
+    int span;
+    if (s.mode == MODE_WINO2) span = 4;
+    else if (s.stride2) span = 31;
+    else span = 16;
+    first = int'(s.ix) >> 1;
+    last  = (int'(s.ix) + span - 1) >> 1;
+  endfunction
+
+  // Reads a step needs after the words it shares with an earlier step. The spec bound
+  // counts only the previous step of the same pass with the window moved right; the
+  // lower bound counts every word shared with the previous step of the task.
+  function automatic int new_words(step_t s, bit same_pass_only);
+    int first;
+    int last;
+    int prev_first;
+    int prev_last;
+    int rows;
+    int words;
+    int shared;
+    rows = (s.mode == MODE_WINO2) ? 4 : 1;
+    row_columns(s, first, last);
+    words = (last - first + 1) * rows;
+    if (same_pass_only && (s.swap || s.ix < previous.ix)) return words;
+    if (have_previous && previous.plane_base == s.plane_base && previous.row_pitch == s.row_pitch &&
+        previous.iy == s.iy) begin
+      row_columns(previous, prev_first, prev_last);
+      shared = 0;
+      for (int c = first; c <= last; c++) begin
+        if (c >= prev_first && c <= prev_last) shared++;
+      end
+      words -= shared * rows;
+    end
+    return words;
+  endfunction
+
+  task automatic note_accepted(step_t s);
+    expect_t entry;
+    entry.step = s;
+    entry.data = window_of(s);
+    expected.push_back(entry);
+    retire_expected.push_back(s.task_last);
+    steps_accepted++;
+    if (!s.idle) begin
+      reads_expected += longint'(new_words(s, 1'b1));
+      reads_least += longint'(new_words(s, 1'b0));
+      previous = s;
+      have_previous = 1'b1;
+    end
+    if (s.task_last) have_previous = 1'b0;
+  endtask
+
+  // Advance one cycle: check outputs and drive the next step
+  task automatic next_cycle();
+    @(posedge clk);
+    #1;
+    cycle++;
+    check_outputs();
+  endtask
+
+  task automatic check_outputs();
+    reads_granted += $countones(sp_valid & sp_gnt);
+    if (retire_valid) begin
+      retired++;
+      if (retire_expected.size() == 0) begin
+        errors++;
+        $display("cycle %0d: retire without a step", cycle);
+      end else if (retire_expected.pop_front() != retire_task_last) begin
+        errors++;
+        $display("cycle %0d: retire task_last mismatch", cycle);
+      end
+    end
+    if (!v_valid) return;
+    steps_out++;
+    if (expected.size() == 0) begin
+      errors++;
+      $display("cycle %0d: output without a step", cycle);
+      return;
+    end
+    begin
+      expect_t head;
+      head = expected.pop_front();
+      if (v_step != head.step) begin
+        errors++;
+        $display("cycle %0d: step out of order", cycle);
+      end else if (!head.step.idle) begin
+        for (int g = 0; g < groups_n; g++) begin
+          for (int i = 0; i < lanes_n; i++) begin
+            if (v_data[g][i] !== head.data[g][i]) begin
+              errors++;
+              if (errors < 20) begin
+                $display(
+                    "cycle %0d: mode %0d ix %0d iy %0d group %0d lane %0d got %0d expected %0d",
+                    cycle, head.step.mode, head.step.ix, head.step.iy, g, i, v_data[g][i],
+                    head.data[g][i]);
+              end
+            end
+          end
+        end
+        checked++;
+      end
+    end
+  endtask
+
+  // Hand one step to the input transform, with random gaps
+  task automatic send_step(step_t s);
+    while ($urandom_range(
+        99, 0
+    ) >= valid_pct) begin
+      step_valid = 1'b0;
+      step = step_t'({4{$urandom}});
+      next_cycle();
+    end
+    step_valid = 1'b1;
+    step = s;
+    forever begin
+      logic taken;
+      taken = step_ready;
+      if (taken) note_accepted(s);
+      next_cycle();
+      if (taken) break;
+    end
+    step_valid = 1'b0;
+    step = step_t'({4{$urandom}});
+  endtask
+
+  task automatic wait_idle();
+    int waited;
+    waited = 0;
+    while (!idle || expected.size() != 0) begin
+      next_cycle();
+      waited++;
+      if (waited > 1000) begin
+        errors++;
+        $display("cycle %0d: input transform never went idle", cycle);
+        return;
+      end
+    end
+  endtask
+
+  // Compare the reads with the words each step did not share with its predecessor
+  task automatic check_reads();
+    if (reads_granted > reads_expected || reads_granted < reads_least ||
+        (reads_exact && reads_granted != reads_expected)) begin
+      errors++;
+      $display("cycle %0d: reads granted %0d, expected %0d, at least %0d", cycle, reads_granted,
+               reads_expected, reads_least);
+    end else begin
+      $display("cycle %0d: %0d reads, spec bound %0d, at least %0d", cycle, reads_granted,
+               reads_expected, reads_least);
+    end
+    reads_granted = 0;
+    reads_expected = 0;
+    reads_least = 0;
+  endtask
+
+  task automatic fill_memory();
+    for (int a = 0; a < MEM_WORDS; a++) mem[a] = spad_word_t'({4{$urandom}});
+  endtask
+
+  // One compute task over one region: passes of tiles in batch order
+  task automatic run_task(mode_e mode, bit stride2, int region_base, int start_col,
+                          bit shifted_start);
+    int stride;
+    int planes;
+    int tile_cols;
+    int tile_rows;
+    int pixels_per_row;
+    int rows;
+    int row_pitch;
+    int plane_pitch;
+    int taps[$];
+    int tiles_r[$];
+    int tiles_c[$];
+    bit pooled;
+    bit odd_wino;
+    step_t s;
+    step_t steps[$];
+    logic [LANES-1:0] mask;
+
+    stride = stride2 ? 2 : 1;
+    planes = $urandom_range(3, 1);
+    tile_rows = $urandom_range(3, 1);
+    tile_cols = $urandom_range(mode == MODE_WINO2 ? 12 : 5, 1);
+    pooled = (mode == MODE_DIRECT) && ($urandom_range(3, 0) == 0);
+    if (pooled) tile_rows = 2;
+    odd_wino = (mode == MODE_WINO2) && ($urandom_range(7, 0) == 0);
+    mask = ($urandom_range(3, 0) == 0) ? LANES'($urandom) : '1;
+
+    // Region geometry
+    if (mode == MODE_WINO2) begin
+      pixels_per_row = 2 * (start_col + tile_cols) + 3;
+      rows = 2 * tile_rows + 2;
+    end else begin
+      pixels_per_row = 16 * stride * (start_col + tile_cols) + 2 + 2 * stride;
+      rows = tile_rows * stride + 2;
+    end
+    row_pitch = pixels_per_row / 2 + 1 + $urandom_range(20, 0);
+    if ($urandom_range(1, 0) == 0) row_pitch = row_pitch - row_pitch % 16 + 20;
+    plane_pitch = rows * row_pitch + $urandom_range(7, 0);
+
+    // Taps and tile order
+    if (mode == MODE_DIRECT || mode == MODE_DW) begin
+      for (int t = 0; t < 9; t++) begin
+        if ($urandom_range(2, 0) != 0 || t == 0) taps.push_back(t);
+      end
+    end else begin
+      taps.push_back(0);
+    end
+    if (pooled) begin
+      for (int c = start_col; c < start_col + tile_cols; c++) begin
+        for (int r = 0; r < 2; r++) begin
+          tiles_r.push_back(r);
+          tiles_c.push_back(c);
+        end
+      end
+    end else begin
+      for (int r = 0; r < tile_rows; r++) begin
+        for (int c = start_col; c < start_col + tile_cols; c++) begin
+          tiles_r.push_back(r);
+          tiles_c.push_back(c);
+        end
+      end
+    end
+    if (shifted_start) begin
+      planes = 1;
+      taps = '{(mode == MODE_DIRECT || mode == MODE_DW) ? 1 : 0};
+      tiles_r = '{tiles_r[0]};
+      tiles_c = '{tiles_c[0]};
+    end
+
+    for (int p = 0; p < planes; p++) begin
+      foreach (taps[k]) begin
+        int ky;
+        int kx;
+        ky = taps[k] / 3;
+        kx = taps[k] % 3;
+        foreach (tiles_r[t]) begin
+          s = step_t'({4{$urandom}});
+          s.mode = mode;
+          s.fp16 = 1'b0;
+          s.stride2 = stride2;
+          s.lane_mask = mask;
+          s.plane_base = spad_addr_t'(region_base + p * plane_pitch);
+          s.row_pitch = 16'(row_pitch);
+          s.idle = 1'b0;
+          s.swap = (t == 0);
+          s.task_last = 1'b0;
+          if (mode == MODE_WINO2) begin
+            s.ix = 13'(2 * tiles_c[t] + int'(odd_wino));
+            s.iy = 11'(2 * tiles_r[t]);
+          end else if (mode == MODE_DIRECT || mode == MODE_DW) begin
+            s.ix = 13'(16 * stride * tiles_c[t] + kx);
+            s.iy = 11'(stride * tiles_r[t] + ky);
+          end else begin
+            s.ix = 13'(16 * stride * tiles_c[t]);
+            s.iy = 11'(stride * tiles_r[t]);
+          end
+          steps.push_back(s);
+          // Rare idle steps inside a pass keep their place
+          if ($urandom_range(19, 0) == 0) begin
+            s.idle = 1'b1;
+            s.swap = 1'b0;
+            steps.push_back(s);
+          end
+        end
+        // Pad short passes with idle steps
+        for (int t = tiles_r.size(); t < int'(ACC_RMW_LAT); t++) begin
+          s.idle = 1'b1;
+          s.swap = 1'b0;
+          steps.push_back(s);
+        end
+      end
+    end
+    steps[steps.size()-1].task_last = 1'b1;
+    foreach (steps[n]) send_step(steps[n]);
+  endtask
+
+  function automatic mode_e random_mode();
+    case ($urandom_range(
+        4, 0
+    ))
+      0: return MODE_DIRECT;
+      1: return MODE_DW;
+      2: return MODE_CONV1;
+      3: return MODE_MATMUL;
+      default: return MODE_WINO2;
+    endcase
+  endfunction
+
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    step_valid = 1'b0;
+    reads_granted = 0;
+    reads_expected = 0;
+    reads_least = 0;
+    clear = 1'b0;
+    expected.delete();
+    retire_expected.delete();
+    have_previous = 1'b0;
+    repeat (3) next_cycle();
+    rst_n = 1'b1;
+  endtask
+
+  // Random tasks of every INT8 mode
+  task automatic run_random(int tasks);
+    for (int n = 0; n < tasks; n++) begin
+      mode_e mode;
+      bit stride2;
+      int base;
+      int start_col;
+      mode = random_mode();
+      stride2 = (mode != MODE_WINO2) && ($urandom_range(2, 0) == 0);
+      base = $urandom_range(20000, 0);
+      start_col = $urandom_range(3, 0);
+      if (n % 25 == 0) begin
+        $display("cycle %0d: task %0d of %0d, mode %0d stride2 %0d", cycle, n, tasks, mode,
+                 stride2);
+      end
+      run_task(mode, stride2, base, start_col, 1'b0);
+      case ($urandom_range(
+          5, 0
+      ))
+        0: begin
+          // Reload the region between two tasks whose windows overlap
+          run_task(mode, stride2, base, start_col, 1'b1);
+          wait_idle();
+          fill_memory();
+          run_task(mode, stride2, base, start_col + 1, 1'b1);
+        end
+        1: begin
+          wait_idle();
+          clear = 1'b1;
+          next_cycle();
+          clear = 1'b0;
+          have_previous = 1'b0;
+        end
+        default: ;
+      endcase
+      if (n == tasks / 2) begin
+        // Reset with reads in flight
+        wait_idle();
+        check_reads();
+        fork
+          run_task(mode, stride2, base, start_col, 1'b0);
+          begin
+            repeat ($urandom_range(12, 2)) @(posedge clk);
+          end
+        join_any
+        disable fork;
+        $display("cycle %0d: reset in mid-traffic", cycle);
+        apply_reset();
+      end
+    end
+  endtask
+
+  // Long passes with every grant to measure the step rate
+  task automatic run_rate();
+    int first_cycle;
+    int accepted_before;
+    int outputs_before;
+    mode_e modes[4];
+    modes = '{MODE_DIRECT, MODE_WINO2, MODE_CONV1, MODE_DIRECT};
+    foreach (modes[m]) begin
+      step_t s;
+      int tiles;
+      bit stride2;
+      tiles   = 64;
+      stride2 = (m == 3);
+      wait_idle();
+      first_cycle = cycle;
+      outputs_before = steps_out;
+      accepted_before = steps_accepted;
+      for (int t = 0; t < tiles; t++) begin
+        s = '0;
+        s.mode = modes[m];
+        s.stride2 = stride2;
+        s.lane_mask = '1;
+        s.plane_base = spad_addr_t'(1000);
+        s.row_pitch = 16'(20 + 16 * 66);
+        if (modes[m] == MODE_WINO2) begin
+          s.ix = 13'(2 * t);
+          s.iy = 11'(2);
+        end else begin
+          s.ix = 13'(16 * (stride2 ? 2 : 1) * t + 1);
+          s.iy = 11'(1);
+        end
+        s.swap = (t == 0);
+        s.task_last = (t == tiles - 1);
+        send_step(s);
+      end
+      wait_idle();
+      $display("rate: mode %0d stride2 %0d, %0d steps in %0d cycles", modes[m], stride2,
+               steps_accepted - accepted_before, cycle - first_cycle);
+      if (steps_out - outputs_before != tiles || cycle - first_cycle > tiles + 12) begin
+        errors++;
+        $display("rate below one step a cycle");
+      end
+    end
+  endtask
+
+  initial begin
+    string test;
+    int tasks;
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    if (!$value$plusargs("tasks=%d", tasks)) tasks = 60;
+    if (!$value$plusargs("grant_pct=%d", grant_pct)) grant_pct = 80;
+    if (!$value$plusargs("valid_pct=%d", valid_pct)) valid_pct = 85;
+    reads_exact = (test == "rate");
+    lanes_n = LANES;
+    groups_n = GROUPS;
+    wino_n = 4;
+    cycle = 0;
+    errors = 0;
+    checked = 0;
+    steps_accepted = 0;
+    steps_out = 0;
+    retired = 0;
+    reads_granted = 0;
+    reads_expected = 0;
+    reads_least = 0;
+    have_previous = 1'b0;
+    step = '0;
+    fill_memory();
+    apply_reset();
+    $display("test %s started: grant %0d%%, valid %0d%%", test, grant_pct, valid_pct);
+    if (test == "random") begin
+      run_random(tasks);
+    end else if (test == "rate") begin
+      run_rate();
+    end else begin
+      $display("TEST FAILED: unknown test %s", test);
+      $finish;
+    end
+    wait_idle();
+    if (expected.size() != 0 || retire_expected.size() != 0) begin
+      errors++;
+      $display("%0d steps never came out", expected.size());
+    end
+    if (checked == 0) begin
+      errors++;
+      $display("nothing was checked");
+    end
+    check_reads();
+    $display("checked %0d windows of %0d steps, %0d retired", checked, steps_out, retired);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

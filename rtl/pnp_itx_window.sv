@@ -1,0 +1,113 @@
+// Input transform window select
+
+module pnp_itx_window
+  import pnp_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_valid,
+    input step_t i_step,
+    input spad_word_t [ITX_PORTS-1:0] i_window,
+    input logic i_clear,
+    output logic o_v_valid,
+    output step_t o_v_step,
+    output vin_t o_v_data
+);
+
+  localparam int unsigned PIXEL_W = 8;
+  localparam int unsigned HALF_W = SPAD_WW / 2;
+  localparam int unsigned WINO_SIZE = 4;
+  localparam int unsigned SLOT_W = $clog2(ITX_PORTS);
+
+  typedef logic signed [PIXEL_W-1:0] pixel_t;
+
+  logic wino;
+  logic parity;
+  pixel_t [GROUPS-1:0][LANES-1:0] pixels;
+  elem_t [GROUPS-1:0][LANES-1:0] rows_done;
+  vin_t transformed;
+  vin_t data;
+  logic v_valid_r;
+  step_t v_step_r;
+  vin_t v_data_r;
+
+  assign wino   = (i_step.mode == MODE_WINO2);
+  assign parity = i_step.ix[0];
+
+  // Pick each group's pixel and clear the masked lanes
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      logic [  SLOT_W:0] offset;
+      logic [SLOT_W-1:0] slot;
+      if (wino) begin
+        offset = (SLOT_W + 1)'(g % WINO_SIZE) + (SLOT_W + 1)'(parity);
+        slot   = SLOT_W'((g / WINO_SIZE) * WINO_SIZE) + SLOT_W'(offset >> 1);
+      end else if (i_step.stride2) begin
+        offset = (SLOT_W + 1)'(2 * g) + (SLOT_W + 1)'(parity);
+        slot   = SLOT_W'(offset >> 1);
+      end else begin
+        offset = (SLOT_W + 1)'(g) + (SLOT_W + 1)'(parity);
+        slot   = SLOT_W'(offset >> 1);
+      end
+      for (int i = 0; i < LANES; i++) begin
+        pixels[g][i] = i_step.lane_mask[i] ? i_window[slot][offset[0]*HALF_W+i*PIXEL_W+:PIXEL_W] : '0;
+      end
+    end
+  end
+
+  // Transform the 4x4 tile: rows of B^T d first, then columns of (B^T d) B
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      for (int c = 0; c < WINO_SIZE; c++) begin
+        rows_done[0*WINO_SIZE+c][i] = elem_t'(pixels[0*WINO_SIZE+c][i]) -
+            elem_t'(pixels[2*WINO_SIZE+c][i]);
+        rows_done[1*WINO_SIZE+c][i] = elem_t'(pixels[1*WINO_SIZE+c][i]) +
+            elem_t'(pixels[2*WINO_SIZE+c][i]);
+        rows_done[2*WINO_SIZE+c][i] = elem_t'(pixels[2*WINO_SIZE+c][i]) -
+            elem_t'(pixels[1*WINO_SIZE+c][i]);
+        rows_done[3*WINO_SIZE+c][i] = elem_t'(pixels[1*WINO_SIZE+c][i]) -
+            elem_t'(pixels[3*WINO_SIZE+c][i]);
+      end
+      for (int r = 0; r < WINO_SIZE; r++) begin
+        transformed[r*WINO_SIZE+0][i] = rows_done[r*WINO_SIZE+0][i] - rows_done[r*WINO_SIZE+2][i];
+        transformed[r*WINO_SIZE+1][i] = rows_done[r*WINO_SIZE+1][i] + rows_done[r*WINO_SIZE+2][i];
+        transformed[r*WINO_SIZE+2][i] = rows_done[r*WINO_SIZE+2][i] - rows_done[r*WINO_SIZE+1][i];
+        transformed[r*WINO_SIZE+3][i] = rows_done[r*WINO_SIZE+1][i] - rows_done[r*WINO_SIZE+3][i];
+      end
+    end
+  end
+
+  // Sign-extend raw pixels in direct modes
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int i = 0; i < LANES; i++) begin
+        data[g][i] = wino ? transformed[g][i] : elem_t'(pixels[g][i]);
+      end
+    end
+  end
+
+  // Register the output
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      v_valid_r <= 1'b0;
+    end else if (i_clear) begin
+      v_valid_r <= 1'b0;
+    end else begin
+      v_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      v_step_r <= i_step;
+    end
+    if (i_valid && !i_step.idle) begin
+      v_data_r <= data;
+    end
+  end
+
+  assign o_v_valid = v_valid_r;
+  assign o_v_step  = v_step_r;
+  assign o_v_data  = v_data_r;
+
+endmodule
