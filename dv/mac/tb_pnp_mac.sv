@@ -1,0 +1,561 @@
+// MAC array testbench
+
+module tb_pnp_mac;
+  import pnp_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned TILES_MAX = 8;
+  localparam int unsigned BLOCKS_MAX = 4;
+
+  typedef struct {
+    int due;
+    step_t step;
+    psums_t data;
+  } expect_t;
+
+  logic clk;
+  logic rst_n;
+  logic v_valid;
+  step_t v_step;
+  vin_t v_data;
+  logic wset_valid;
+  logic [3:0] wset_group;
+  logic wset_all;
+  wset_t wset_data;
+  logic swapped;
+  logic p_valid;
+  step_t p_step;
+  psums_t p_data;
+  logic busy;
+  logic clear;
+  logic idle;
+
+  // Loop bounds held in variables so that the simulator compiles loops instead of unrolling them
+  int lanes_n;
+  int groups_n;
+  int kernel_n;
+  int wino_n;
+  int wino_out_n;
+
+  int cycle;
+  int errors;
+  int checked;
+  int swaps_seen;
+  int busy_cycles;
+  int work_steps;
+  expect_t expected[$];
+  wset_t model_shadow[GROUPS];
+  wset_t model_active[GROUPS];
+  int swap_due[$];
+
+  // Accumulate test state
+  logic signed [7:0] image[BLOCKS_MAX][4][16*TILES_MAX+2][LANES];
+  logic signed [7:0] kernel[BLOCKS_MAX][LANES][LANES][3][3];
+  logic signed [ACC_W-1:0] acc[TILES_MAX][GROUPS][LANES];
+
+  pnp_mac dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_v_valid(v_valid),
+      .i_v_step(v_step),
+      .i_v_data(v_data),
+      .i_wset_valid(wset_valid),
+      .i_wset_group(wset_group),
+      .i_wset_all(wset_all),
+      .i_wset_data(wset_data),
+      .o_swapped(swapped),
+      .o_p_valid(p_valid),
+      .o_p_step(p_step),
+      .o_p_data(p_data),
+      .o_busy(busy),
+      .i_clear(clear),
+      .o_idle(idle)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Stop a hung run
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG_CYCLES);
+    $finish;
+  end
+
+  function automatic psum_t reference_sum(wset_t weights, elem_t [LANES-1:0] data, int o);
+    longint sum;
+    sum = 0;
+    for (int i = 0; i < lanes_n; i++) begin
+      sum += longint'(weights[o][i]) * longint'(data[i]);
+    end
+    return psum_t'(sum);
+  endfunction
+
+  function automatic elem_t random_elem();
+    int pick;
+    pick = $urandom_range(9, 0);
+    if (pick == 0) return elem_t'(-(1 << (ELEM_W - 1)));
+    if (pick == 1) return elem_t'((1 << (ELEM_W - 1)) - 1);
+    return elem_t'($urandom);
+  endfunction
+
+  function automatic wreg_t random_weight();
+    int pick;
+    pick = $urandom_range(9, 0);
+    if (pick == 0) return wreg_t'(-(1 << (WREG_W - 1)));
+    if (pick == 1) return wreg_t'((1 << (WREG_W - 1)) - 1);
+    return wreg_t'($urandom);
+  endfunction
+
+  // Drive nothing in the coming cycle
+  task automatic quiet_inputs();
+    v_valid = 1'b0;
+    v_step = step_t'($urandom);
+    v_step.swap = 1'b0;
+    v_data = vin_t'({GROUPS * LANES{$urandom}});
+    wset_valid = 1'b0;
+    wset_group = 4'($urandom);
+    wset_all = 1'($urandom_range(1, 0));
+    wset_data = wset_t'({LANES * LANES{$urandom}});
+    clear = 1'b0;
+  endtask
+
+  // Advance one cycle, check the outputs of the new cycle
+  task automatic next_cycle();
+    @(posedge clk);
+    #1;
+    cycle++;
+    busy_cycles += busy;
+    check_outputs();
+  endtask
+
+  task automatic check_outputs();
+    expect_t head;
+    if (swapped) begin
+      swaps_seen++;
+      if (swap_due.size() == 0 || swap_due[0] != cycle) begin
+        errors++;
+        $display("cycle %0d: o_swapped without a swap step", cycle);
+      end
+    end
+    if (swap_due.size() != 0 && swap_due[0] == cycle) begin
+      void'(swap_due.pop_front());
+      if (!swapped) begin
+        errors++;
+        $display("cycle %0d: swap step gave no o_swapped", cycle);
+      end
+    end
+    if (expected.size() != 0 && expected[0].due < cycle) begin
+      errors++;
+      $display("cycle %0d: step due at %0d never came out", cycle, expected[0].due);
+      void'(expected.pop_front());
+    end
+    if (!p_valid) begin
+      if (expected.size() != 0 && expected[0].due == cycle) begin
+        errors++;
+        $display("cycle %0d: o_p_valid low at the fixed latency", cycle);
+        void'(expected.pop_front());
+      end
+      return;
+    end
+    if (expected.size() == 0 || expected[0].due != cycle) begin
+      errors++;
+      $display("cycle %0d: unexpected o_p_valid", cycle);
+      return;
+    end
+    head = expected.pop_front();
+    if (p_step != head.step) begin
+      errors++;
+      $display("cycle %0d: step mismatch", cycle);
+    end
+    if (!head.step.idle) begin
+      for (int g = 0; g < groups_n; g++) begin
+        for (int o = 0; o < lanes_n; o++) begin
+          if (p_data[g][o] !== head.data[g][o]) begin
+            errors++;
+            if (errors < 20) begin
+              $display("cycle %0d: group %0d lane %0d got %0d expected %0d", cycle, g, o,
+                       p_data[g][o], head.data[g][o]);
+            end
+          end
+        end
+      end
+      checked++;
+    end
+    accumulate(head.step);
+  endtask
+
+  // Add the sums of a finished step into the testbench accumulator
+  task automatic accumulate(step_t step);
+    int tile;
+    if (step.idle) return;
+    tile = int'(step.row);
+    for (int g = 0; g < groups_n; g++) begin
+      for (int o = 0; o < lanes_n; o++) begin
+        if (step.add) begin
+          acc[tile][g][o] = acc[tile][g][o] + ACC_W'(p_data[g][o]);
+        end else begin
+          acc[tile][g][o] = ACC_W'(p_data[g][o]);
+        end
+      end
+    end
+  endtask
+
+  // Record a step driven in this cycle against the model weights
+  task automatic model_step();
+    expect_t entry;
+    if (v_valid && !v_step.idle && v_step.swap) begin
+      for (int g = 0; g < groups_n; g++) model_active[g] = model_shadow[g];
+      swap_due.push_back(cycle + 1);
+    end
+    if (v_valid) begin
+      entry.due  = cycle + MAC_LAT;
+      entry.step = v_step;
+      for (int g = 0; g < groups_n; g++) begin
+        for (int o = 0; o < lanes_n; o++) begin
+          entry.data[g][o] = reference_sum(model_active[g], v_data[g], o);
+        end
+      end
+      expected.push_back(entry);
+      if (!v_step.idle) work_steps++;
+    end
+    if (wset_valid) begin
+      for (int g = 0; g < groups_n; g++) begin
+        if (wset_all || wset_group == 4'(g)) model_shadow[g] = wset_data;
+      end
+    end
+  endtask
+
+  task automatic drain();
+    for (int n = 0; n < MAC_LAT + 2; n++) begin
+      quiet_inputs();
+      next_cycle();
+    end
+  endtask
+
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    quiet_inputs();
+    expected.delete();
+    swap_due.delete();
+    repeat (3) next_cycle();
+    rst_n = 1'b1;
+  endtask
+
+  // Fill every shadow set with a broadcast write
+  task automatic fill_all_shadows();
+    quiet_inputs();
+    wset_valid = 1'b1;
+    wset_all   = 1'b1;
+    for (int o = 0; o < lanes_n; o++) begin
+      for (int i = 0; i < lanes_n; i++) wset_data[o][i] = random_weight();
+    end
+    model_step();
+    next_cycle();
+  endtask
+
+  // Random steps, swaps and shadow writes
+  task automatic run_random(int steps);
+    int sent;
+    bit filled;
+    filled = 1'b0;
+    sent   = 0;
+    fill_all_shadows();
+    while (sent < steps) begin
+      quiet_inputs();
+      if ($urandom_range(99, 0) < 75 || !filled) begin
+        v_valid = 1'b1;
+        v_step.fp16 = 1'b0;
+        v_step.idle = filled && ($urandom_range(9, 0) == 0);
+        v_step.swap = !v_step.idle && ($urandom_range(99, 0) < 12 || !filled);
+        filled = 1'b1;
+        for (int g = 0; g < groups_n; g++) begin
+          for (int i = 0; i < lanes_n; i++) v_data[g][i] = random_elem();
+        end
+        sent++;
+      end
+      if (!(v_valid && v_step.swap) && $urandom_range(99, 0) < 30) begin
+        wset_valid = 1'b1;
+        wset_all   = ($urandom_range(3, 0) == 0);
+        for (int o = 0; o < lanes_n; o++) begin
+          for (int i = 0; i < lanes_n; i++) wset_data[o][i] = random_weight();
+        end
+      end
+      model_step();
+      next_cycle();
+      if (sent == steps / 3) begin
+        // Clear at an idle point, then keep going on the same weights
+        drain();
+        if (!idle) begin
+          errors++;
+          $display("cycle %0d: not idle after draining", cycle);
+        end
+        quiet_inputs();
+        clear = 1'b1;
+        next_cycle();
+        sent++;
+      end
+      if (sent == 2 * steps / 3) begin
+        // Reset with steps in flight, then refill the weights
+        $display("cycle %0d: reset in mid-traffic", cycle);
+        apply_reset();
+        fill_all_shadows();
+        quiet_inputs();
+        v_valid = 1'b1;
+        v_step.fp16 = 1'b0;
+        v_step.idle = 1'b0;
+        v_step.swap = 1'b1;
+        for (int g = 0; g < groups_n; g++) begin
+          for (int i = 0; i < lanes_n; i++) v_data[g][i] = random_elem();
+        end
+        model_step();
+        next_cycle();
+        sent += 2;
+      end
+    end
+    drain();
+  endtask
+
+  // Pick an INT8 image and kernels for the accumulate test
+  task automatic random_layer(int blocks, int tiles, bit winograd);
+    for (int b = 0; b < blocks; b++) begin
+      for (int y = 0; y < wino_n; y++) begin
+        for (int x = 0; x < 16 * TILES_MAX + 2; x++) begin
+          for (int i = 0; i < lanes_n; i++) image[b][y][x][i] = 8'($urandom);
+        end
+      end
+      for (int o = 0; o < lanes_n; o++) begin
+        for (int i = 0; i < lanes_n; i++) begin
+          for (int ky = 0; ky < kernel_n; ky++) begin
+            for (int kx = 0; kx < kernel_n; kx++) kernel[b][o][i][ky][kx] = 8'($urandom);
+          end
+        end
+      end
+    end
+    if ($urandom_range(3, 0) == 0) begin
+      // Extreme values stress the widths
+      for (int b = 0; b < blocks; b++) begin
+        for (int y = 0; y < wino_n; y++) begin
+          for (int x = 0; x < 16 * TILES_MAX + 2; x++) begin
+            for (int i = 0; i < lanes_n; i++)
+            image[b][y][x][i] = (((x + y + i) & 1) != 0) ? 8'sd127 : -8'sd128;
+          end
+        end
+        for (int o = 0; o < lanes_n; o++) begin
+          for (int i = 0; i < lanes_n; i++) begin
+            for (int ky = 0; ky < kernel_n; ky++) begin
+              for (int kx = 0; kx < kernel_n; kx++) kernel[b][o][i][ky][kx] = -8'sd128;
+            end
+          end
+        end
+      end
+    end
+    $display("layer: %0d input blocks, %0d tiles, %s", blocks, tiles,
+             winograd ? "F(2x2)" : "direct");
+  endtask
+
+  // Winograd weights of one position: (2G) g (2G)^T
+  function automatic wreg_t winograd_weight(int b, int o, int i, int r, int c);
+    int two_g[4][3];
+    int sum;
+    two_g = '{'{2, 0, 0}, '{1, 1, 1}, '{1, -1, 1}, '{0, 0, 2}};
+    sum   = 0;
+    for (int ky = 0; ky < kernel_n; ky++) begin
+      for (int kx = 0; kx < kernel_n; kx++) begin
+        sum += two_g[r][ky] * int'(kernel[b][o][i][ky][kx]) * two_g[c][kx];
+      end
+    end
+    return wreg_t'(sum);
+  endfunction
+
+  // Winograd input of one position: B^T d B on raw INT8 pixels
+  function automatic elem_t winograd_input(int b, int tile, int i, int r, int c);
+    int bt  [4][4];
+    int sum;
+    bt  = '{'{1, 0, -1, 0}, '{0, 1, 1, 0}, '{0, -1, 1, 0}, '{0, 1, 0, -1}};
+    sum = 0;
+    for (int y = 0; y < wino_n; y++) begin
+      for (int x = 0; x < wino_n; x++) begin
+        sum += bt[r][y] * int'(image[b][y][2*tile+x][i]) * bt[c][x];
+      end
+    end
+    return elem_t'(sum);
+  endfunction
+
+  // Write the shadow sets of one pass over a few cycles, then issue its steps
+  task automatic run_pass(int b, int tap, int tiles, bit winograd, bit first);
+    int writes;
+    int written;
+    int issued;
+    writes  = winograd ? GROUPS : 1;
+    written = 0;
+    issued  = 0;
+    while (written < writes || issued < tiles || issued < ACC_RMW_LAT) begin
+      quiet_inputs();
+      if (written < writes && $urandom_range(3, 0) != 0) begin
+        wset_valid = 1'b1;
+        wset_all   = !winograd;
+        wset_group = 4'(written);
+        for (int o = 0; o < lanes_n; o++) begin
+          for (int i = 0; i < lanes_n; i++) begin
+            if (winograd) begin
+              wset_data[o][i] = winograd_weight(b, o, i, written / 4, written % 4);
+            end else begin
+              wset_data[o][i] = wreg_t'(kernel[b][o][i][tap/3][tap%3]);
+            end
+          end
+        end
+        written++;
+      end else if (written == writes && (issued > 0 || !wset_valid)) begin
+        // Steps of the pass, padded with idle steps up to the row spacing
+        v_valid = 1'b1;
+        v_step.fp16 = 1'b0;
+        v_step.idle = (issued >= tiles);
+        v_step.swap = (issued == 0);
+        v_step.add = !first;
+        v_step.row = 6'(issued);
+        for (int g = 0; g < groups_n; g++) begin
+          for (int i = 0; i < lanes_n; i++) begin
+            if (winograd) begin
+              v_data[g][i] = winograd_input(b, issued, i, g / 4, g % 4);
+            end else begin
+              v_data[g][i] = elem_t'(image[b][tap/3][16*issued+g+tap%3][i]);
+            end
+          end
+        end
+        issued++;
+      end
+      model_step();
+      next_cycle();
+    end
+  endtask
+
+  // Sum several passes and compare with a direct convolution
+  task automatic run_accumulate(int layers);
+    for (int layer = 0; layer < layers; layer++) begin
+      int blocks;
+      int tiles;
+      bit winograd;
+      blocks = $urandom_range(BLOCKS_MAX, 1);
+      tiles = $urandom_range(TILES_MAX, 1);
+      winograd = 1'($urandom_range(1, 0));
+      random_layer(blocks, tiles, winograd);
+      for (int b = 0; b < blocks; b++) begin
+        for (int tap = 0; tap < (winograd ? 1 : 9); tap++) begin
+          run_pass(b, tap, tiles, winograd, (b == 0) && (tap == 0));
+        end
+      end
+      drain();
+      compare_layer(blocks, tiles, winograd);
+    end
+  endtask
+
+  task automatic compare_layer(int blocks, int tiles, bit winograd);
+    int at[2][4];
+    at = '{'{1, 1, 1, 0}, '{0, 1, -1, -1}};
+    for (int t = 0; t < tiles; t++) begin
+      for (int o = 0; o < lanes_n; o++) begin
+        if (winograd) begin
+          for (int a = 0; a < wino_out_n; a++) begin
+            for (int c = 0; c < wino_out_n; c++) begin
+              longint transformed;
+              longint direct;
+              transformed = 0;
+              for (int r = 0; r < wino_n; r++) begin
+                for (int s = 0; s < wino_n; s++) begin
+                  transformed += at[a][r] * acc[t][4*r+s][o] * at[c][s];
+                end
+              end
+              direct = 0;
+              for (int b = 0; b < blocks; b++) begin
+                for (int i = 0; i < lanes_n; i++) begin
+                  for (int ky = 0; ky < kernel_n; ky++) begin
+                    for (int kx = 0; kx < kernel_n; kx++) begin
+                      direct += longint'(kernel[b][o][i][ky][kx]) *
+                          longint'(image[b][a+ky][2*t+c+kx][i]);
+                    end
+                  end
+                end
+              end
+              if (transformed != 4 * direct) begin
+                errors++;
+                $display("tile %0d pixel (%0d, %0d) lane %0d: 4*direct %0d, Winograd %0d", t, c, a,
+                         o, 4 * direct, transformed);
+              end
+              checked++;
+            end
+          end
+        end else begin
+          for (int g = 0; g < groups_n; g++) begin
+            longint direct;
+            direct = 0;
+            for (int b = 0; b < blocks; b++) begin
+              for (int i = 0; i < lanes_n; i++) begin
+                for (int ky = 0; ky < kernel_n; ky++) begin
+                  for (int kx = 0; kx < kernel_n; kx++) begin
+                    direct += longint'(kernel[b][o][i][ky][kx]) *
+                        longint'(image[b][ky][16*t+g+kx][i]);
+                  end
+                end
+              end
+            end
+            if (longint'(acc[t][g][o]) != direct) begin
+              errors++;
+              $display("tile %0d pixel %0d lane %0d: direct %0d, array %0d", t, g, o, direct,
+                       acc[t][g][o]);
+            end
+            checked++;
+          end
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    string test;
+    int steps;
+    int layers;
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    if (!$value$plusargs("steps=%d", steps)) steps = 3000;
+    if (!$value$plusargs("layers=%d", layers)) layers = 12;
+    lanes_n = LANES;
+    groups_n = GROUPS;
+    kernel_n = 3;
+    wino_n = 4;
+    wino_out_n = 2;
+    cycle = 0;
+    errors = 0;
+    checked = 0;
+    swaps_seen = 0;
+    busy_cycles = 0;
+    work_steps = 0;
+    quiet_inputs();
+    apply_reset();
+    $display("test %s started", test);
+    if (test == "random") begin
+      run_random(steps);
+    end else if (test == "accumulate") begin
+      run_accumulate(layers);
+    end else begin
+      $display("TEST FAILED: unknown test %s", test);
+      $finish;
+    end
+    drain();
+    if (expected.size() != 0) begin
+      errors++;
+      $display("%0d steps never came out", expected.size());
+    end
+    if (checked == 0 || swaps_seen == 0) begin
+      errors++;
+      $display("nothing was checked");
+    end
+    $display("checked %0d results, %0d swaps, busy %0d cycles for %0d steps", checked, swaps_seen,
+             busy_cycles, work_steps);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
