@@ -1,0 +1,199 @@
+// DMA reference model: byte-level moves from the task definition
+
+// Expected results of the current batch
+spad_word_t exp_spad[int unsigned];
+bit [15:0] exp_spad_mask[int unsigned];
+byte unsigned exp_mem[longint unsigned];
+wbuf_word_t exp_wbuf[int unsigned];
+pbuf_word_t exp_pbuf[int unsigned];
+slot_e exp_load_slots[$];
+idx_t exp_store_idx[$];
+slot_e exp_read_slots[$];
+
+function automatic void model_clear();
+  exp_spad.delete();
+  exp_spad_mask.delete();
+  exp_mem.delete();
+  exp_wbuf.delete();
+  exp_pbuf.delete();
+  exp_load_slots.delete();
+  exp_store_idx.delete();
+  exp_read_slots.delete();
+  spad_writes.delete();
+  u_mem.clear_write_counts();
+endfunction
+
+// Read one byte of memory or of the scratchpad
+function automatic byte unsigned source_byte(bit from_spad, longint unsigned addr);
+  spad_word_t word;
+  if (from_spad) begin
+    word = spad[(addr>>4)&(SPAD_WORDS-1)];
+    return word[(addr&15)*8+:8];
+  end
+  return u_mem.read_byte(addr & ((64'd1 << AXI_AW) - 1));
+endfunction
+
+function automatic void expect_spad_byte(int unsigned word, int unsigned offset,
+                                         byte unsigned value);
+  spad_word_t entry;
+  word = word & (SPAD_WORDS - 1);
+  entry = exp_spad.exists(word) ? exp_spad[word] : '0;
+  entry[offset*8+:8] = value;
+  exp_spad[word] = entry;
+  exp_spad_mask[word] = (exp_spad_mask.exists(word) ? exp_spad_mask[word] : 16'h0) |
+      (16'h1 << offset);
+endfunction
+
+// Activation load: every pixel of the box, padding outside the image
+function automatic void model_load(dma_task_t t);
+  int pixel_bytes;
+  byte unsigned pad;
+  longint x;
+  longint y;
+  longint unsigned addr;
+  int unsigned word;
+  int unsigned offset;
+  pixel_bytes = t.fp16 ? 16 : 8;
+  pad = t.fp16 ? 8'h00 : t.pad_value[7:0];
+  for (int p = 0; p < t.planes; p++) begin
+    for (int r = 0; r < t.rows; r++) begin
+      for (int c = 0; c < t.cols; c++) begin
+        x = longint'(t.x0) + c;
+        y = longint'(t.y0) + r;
+        word = t.sp.base + p * t.sp.plane_pitch + r * t.sp.row_pitch + (t.fp16 ? c : c / 2);
+        offset = t.fp16 ? 0 : (c % 2) * 8;
+        for (int b = 0; b < pixel_bytes; b++) begin
+          if (x >= 0 && x < t.img_w && y >= 0 && y < t.img_h) begin
+            addr = t.ext_addr + longint'(p) * t.ext_plane_pitch + y * t.ext_row_pitch +
+                  x * pixel_bytes + b;
+            expect_spad_byte(word, offset + b, source_byte(t.spad_ext, addr));
+          end else begin
+            expect_spad_byte(word, offset + b, pad);
+          end
+        end
+      end
+      if (!t.fp16 && t.cols % 2 == 1) begin
+        word = t.sp.base + p * t.sp.plane_pitch + r * t.sp.row_pitch + t.cols / 2;
+        for (int b = 8; b < 16; b++) expect_spad_byte(word, b, pad);
+      end
+    end
+  end
+  exp_load_slots.push_back(t.slot);
+endfunction
+
+// Weight or parameter load: 32-byte words from any byte address
+function automatic void model_linear(dma_task_t t);
+  wbuf_word_t word;
+  for (int m = 0; m < t.lin_words; m++) begin
+    for (int b = 0; b < 32; b++) begin
+      word[b*8+:8] = source_byte(1'b0, t.ext_addr + 32 * m + b);
+    end
+    if (t.kind == TASK_LOAD_WGT) exp_wbuf[(t.lin_dst+m)%(1<<WBUF_AW)] = word;
+    else exp_pbuf[(t.lin_dst[7:0]+m)%(1<<PBUF_AW)] = word;
+  end
+  exp_load_slots.push_back(t.slot);
+endfunction
+
+// Store: every pixel of the box from the region to its destination
+function automatic void model_store(dma_task_t t);
+  int pixel_bytes;
+  longint unsigned addr;
+  int unsigned word;
+  int unsigned offset;
+  spad_word_t source;
+  pixel_bytes = t.fp16 ? 16 : 8;
+  for (int p = 0; p < t.planes; p++) begin
+    for (int r = 0; r < t.rows; r++) begin
+      for (int c = 0; c < t.cols; c++) begin
+        word   = t.sp.base + p * t.sp.plane_pitch + r * t.sp.row_pitch + (t.fp16 ? c : c / 2);
+        source = spad[word&(SPAD_WORDS-1)];
+        offset = t.fp16 ? 0 : (c % 2) * 8;
+        for (int b = 0; b < pixel_bytes; b++) begin
+          addr = t.ext_addr + longint'(p) * t.ext_plane_pitch +
+                longint'(t.y0 + r) * t.ext_row_pitch + longint'(t.x0 + c) * pixel_bytes + b;
+          if (t.spad_ext) begin
+            expect_spad_byte(addr[19:4], addr[3:0], source[(offset+b)*8+:8]);
+          end else begin
+            exp_mem[addr&((64'd1<<AXI_AW)-1)] = source[(offset+b)*8+:8];
+          end
+        end
+      end
+      if (t.spad_ext && !t.fp16 && t.cols % 2 == 1) begin
+        addr = t.ext_addr + longint'(p) * t.ext_plane_pitch +
+              longint'(t.y0 + r) * t.ext_row_pitch + longint'(t.x0 + t.cols) * pixel_bytes;
+        for (int b = 0; b < 8; b++) expect_spad_byte(addr[19:4], addr[3:0] + b, 8'h00);
+      end
+    end
+  end
+  exp_store_idx.push_back(t.desc_idx);
+  exp_read_slots.push_back(t.slot);
+endfunction
+
+// Compare every destination with the model
+task automatic model_check(string what);
+  int bad;
+  int written;
+  longint unsigned addr;
+  spad_word_t got;
+  bad = 0;
+  foreach (exp_spad[w]) begin
+    got = spad[w];
+    for (int b = 0; b < 16; b++) begin
+      if (exp_spad_mask[w][b] && got[b*8+:8] !== exp_spad[w][b*8+:8]) begin
+        if (bad < 8) begin
+          $display("ERROR %s: scratchpad word %h byte %0d is %h, expected %h", what, w, b,
+                   got[b*8+:8], exp_spad[w][b*8+:8]);
+        end
+        bad++;
+      end
+    end
+    if (!spad_writes.exists(w) || spad_writes[w] != 1) begin
+      if (bad < 8) begin
+        $display("ERROR %s: scratchpad word %h written %0d times", what, w, spad_writes.exists(w
+                 ) ? spad_writes[w] : 0);
+      end
+      bad++;
+    end
+  end
+  if (spad_writes.num() != exp_spad.num()) begin
+    $display("ERROR %s: %0d scratchpad words written, %0d expected", what, spad_writes.num(),
+             exp_spad.num());
+    bad++;
+  end
+  foreach (exp_wbuf[w]) begin
+    if (wbuf[w] !== exp_wbuf[w]) begin
+      if (bad < 8)
+        $display("ERROR %s: weight word %h is %h, expected %h", what, w, wbuf[w], exp_wbuf[w]);
+      bad++;
+    end
+  end
+  foreach (exp_pbuf[w]) begin
+    if (pbuf[w] !== exp_pbuf[w]) begin
+      if (bad < 8)
+        $display("ERROR %s: parameter word %h is %h, expected %h", what, w, pbuf[w], exp_pbuf[w]);
+      bad++;
+    end
+  end
+  foreach (exp_mem[a]) begin
+    if (u_mem.read_byte(a) !== exp_mem[a] || u_mem.write_count(a) != 1) begin
+      if (bad < 8) begin
+        $display("ERROR %s: memory byte %h is %h written %0d times, expected %h once", what, a,
+                 u_mem.read_byte(a), u_mem.write_count(a), exp_mem[a]);
+      end
+      bad++;
+    end
+  end
+  written = 0;
+  if (u_mem.written_first(addr)) begin
+    written = 1;
+    while (u_mem.written_next(addr)) written++;
+  end
+  if (written != exp_mem.num()) begin
+    $display("ERROR %s: %0d memory bytes written, %0d expected", what, written, exp_mem.num());
+    bad++;
+  end
+  if (bad != 0) errors++;
+  $display(
+      "check %s: %0d scratchpad words, %0d memory bytes, %0d weight and %0d parameter words, %0d mismatches",
+      what, exp_spad.num(), exp_mem.num(), exp_wbuf.num(), exp_pbuf.num(), bad);
+endtask

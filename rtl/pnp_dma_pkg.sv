@@ -1,0 +1,122 @@
+// DMA internal types
+
+package pnp_dma_pkg;
+  import pnp_pkg::*;
+
+  // Byte offset inside a beat, and the 4 KiB page of a burst
+  localparam int unsigned OFFSET_W = $clog2(AXI_SW);
+  localparam int unsigned PAGE_W = 12;
+
+  // Byte counts and beat indices inside one row
+  localparam int unsigned BYTE_W = 22;
+  localparam int unsigned UNIT_W = 19;
+  localparam int unsigned ELEMS_W = 18;
+  localparam int unsigned TAG_W = 2;
+  localparam int unsigned STORES = 1 << TAG_W;
+
+  typedef logic [BYTE_W-1:0] bytes_t;
+  typedef logic [UNIT_W-1:0] units_t;
+  typedef logic [ELEMS_W-1:0] elems_t;
+  typedef logic [TAG_W-1:0] tag_t;
+
+  // One row of a task, from the walker
+  typedef struct packed {
+    dma_task_t work;
+    tag_t tag;
+    addr_t ext_row;
+    spad_addr_t sp_row;
+    logic in_image;
+    logic last;
+  } row_t;
+
+  // Row of a load, as the burst generator sees it
+  typedef struct packed {
+    addr_t  addr;
+    elems_t beats;
+    idx_t   desc_idx;
+    logic   spad_src;
+  } ld_burst_row_t;
+
+  // Load task constants for the realigner
+  typedef struct packed {
+    task_kind_e kind;
+    logic spad_src;
+    slot_e slot;
+    idx_t desc_idx;
+    units_t pre_units;
+    units_t end_units;
+    elems_t elems;
+    elems_t row_words;
+    logic [WBUF_AW-1:0] lin_dst;
+    logic [7:0] pad_byte;
+  } ld_align_task_t;
+
+  // Row of a load, as the realigner sees it. Element e holds source beat
+  // first_beat + e; element e above zero emits output chunk e - 1.
+  typedef struct packed {
+    logic skip;
+    logic last;
+    logic has_data;
+    logic [OFFSET_W-1:0] shift;
+    elems_t real_first;
+    elems_t real_last;
+    spad_addr_t sp_row;
+  } ld_align_row_t;
+
+  // Row of a store for the scratchpad reader
+  typedef struct packed {
+    spad_addr_t sp_row;
+    elems_t chunks;
+    elems_t row_words;
+  } st_read_row_t;
+
+  // Row of a store for the realigner. Element e holds source chunk e - 1
+  // and, above zero, emits destination beat e - 1.
+  typedef struct packed {
+    logic skip;
+    logic spad_dst;
+    logic last;
+    slot_e slot;
+    idx_t desc_idx;
+    tag_t tag;
+    logic [OFFSET_W:0] shift;
+    addr_t dst;
+    bytes_t length;
+    elems_t elems;
+    elems_t chunks;
+  } st_align_row_t;
+
+  // Staged write burst, or the end marker of a store task
+  typedef struct packed {
+    logic marker;
+    logic [2:0] slot;
+    addr_t addr;
+    logic [3:0] len;
+    idx_t desc_idx;
+    tag_t tag;
+  } aw_entry_t;
+
+  // Error event
+  typedef struct packed {
+    err_code_e code;
+    idx_t idx;
+    addr_t addr;
+  } err_t;
+
+  // Ring age: a is not older than b
+  function automatic logic age_ge(input idx_t a, input idx_t b, input idx_t cons, input idx_t mask);
+    return ((a - cons) & mask) >= ((b - cons) & mask);
+  endfunction
+
+  // Bytes [shift, shift + 32) of {high, low}, shift 0 to 32
+  function automatic logic [AXI_DW-1:0] window(
+      input logic [AXI_DW-1:0] high, input logic [AXI_DW-1:0] low, input logic [OFFSET_W:0] shift);
+    // verilator lint_off UNUSEDSIGNAL
+    logic [2*AXI_DW-1:0] both;
+    // verilator lint_on UNUSEDSIGNAL
+    both = {high, low} >> (shift * 8);
+    // The upper half is shifted out by construction
+    return both[AXI_DW-1:0];
+  endfunction
+
+endpackage
