@@ -1,18 +1,43 @@
 rtl/pnp_pkg.sv
+rtl/pnp_dma_pkg.sv
+rtl/pnp_ktx_pkg.sv
+rtl/pnp_seq_pkg.sv
 rtl/pnp_ram_1p.sv
 rtl/pnp_ram_2p.sv
+rtl/pnp_cmd_count64.sv
+rtl/pnp_cmd_fifo.sv
+rtl/pnp_cmd_satcount.sv
 rtl/pnp_cmd.sv
+rtl/pnp_dma_errq.sv
+rtl/pnp_dma_fifo.sv
+rtl/pnp_dma_ldalign.sv
+rtl/pnp_dma_ldrow.sv
+rtl/pnp_dma_rd.sv
+rtl/pnp_dma_spr.sv
+rtl/pnp_dma_spw.sv
+rtl/pnp_dma_stalign.sv
+rtl/pnp_dma_strow.sv
+rtl/pnp_dma_walk.sv
+rtl/pnp_dma_wr.sv
 rtl/pnp_dma.sv
 rtl/pnp_spad_arb.sv
-rtl/pnp_spad_wbuf.sv
 rtl/pnp_spad_pbuf.sv
+rtl/pnp_spad_wbuf.sv
 rtl/pnp_spad.sv
+rtl/pnp_seq_check.sv
+rtl/pnp_seq_comp.sv
+rtl/pnp_seq_fifo.sv
+rtl/pnp_seq_mul.sv
+rtl/pnp_seq_tiler.sv
 rtl/pnp_seq.sv
+rtl/pnp_itx_fetch.sv
+rtl/pnp_itx_window.sv
 rtl/pnp_itx.sv
-rtl/pnp_ktx_pkg.sv
 rtl/pnp_ktx_set.sv
 rtl/pnp_ktx_sum.sv
 rtl/pnp_ktx.sv
+rtl/pnp_mac_cell.sv
+rtl/pnp_mac_group.sv
 rtl/pnp_mac.sv
 rtl/pnp_acc.sv
 rtl/pnp_vpu_lane.sv
