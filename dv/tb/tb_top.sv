@@ -406,6 +406,10 @@ module tb_top;
     if ((data & mask) !== (expected & mask)) begin
       fail(line_no, "read data", longint'(addr), 64'(expected & mask), 64'(data & mask));
     end
+    // Print reads that check nothing, for the measurement cases
+    if (mask == '0 && !expect_err) begin
+      $display("[%0d] line %0d: register 0x%03h reads 0x%08h (%0d)", cycle, line_no, addr, data, data);
+    end
     if (u_apb.last_wait != 0)
       fail(line_no, "wait states of a read", longint'(addr), 0, longint'(u_apb.last_wait));
   endtask
