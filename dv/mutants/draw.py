@@ -39,24 +39,43 @@ CONTROL = re.compile(r"valid|ready|state|gnt|grant|\bif\b|count|cnt|done|last|fu
 SKIP = re.compile(r"^\s*(//|assert|assume|cover|\$|`|import|module|endmodule|localparam|parameter|typedef|input|output|logic\b|wire\b|genvar|function|endfunction|end\b|begin\b|case\b|endcase|default|else\s*begin|\)|\()")
 
 
+def in_cast(text, pos):
+    """True when pos lies in the width of a cast such as (W + 2)'(x)."""
+    for match in re.finditer(r"\([^()]*\)'", text):
+        if match.start() <= pos < match.end():
+            return True
+    return False
+
+
+def pick(text, pattern):
+    for match in re.finditer(pattern, text):
+        if not in_cast(text, match.start()):
+            return match
+    return None
+
+
 def eligible(unit_files):
-    """Return (file, line number, text, kind, operator) for lines a fault applies to."""
+    """Return (file, line number, text, kind, operator) for lines a fault applies to.
+
+    Assertion code (from the first property, assertion or `ifndef SYNTHESIS to the
+    end of the module), loop headers and declarations are never drawn.
+    """
     out = []
     for path in unit_files:
-        in_assert = False
+        checks = False
         for number, text in enumerate(open(os.path.join(ROOT, path)), 1):
             body = text.split("//", 1)[0]
-            if re.search(r"\b(assert|assume|cover)\s+property|`ifndef SYNTHESIS|_a\s*:", body):
-                in_assert = True
-            if in_assert:
-                if ";" in body:
-                    in_assert = False
+            if re.search(r"\b(assert|assume|cover)\s+property|^\s*property\b|`ifndef SYNTHESIS|\$past|\$stable", body):
+                checks = True
+            if re.match(r"\s*endmodule", body):
+                checks = False
+            if checks or not body.strip() or SKIP.match(body) or re.match(r"\s*for\s*\(", body):
                 continue
-            if not body.strip() or SKIP.match(body) or "<=" not in body and "=" not in body and "if" not in body:
+            if "<=" not in body and "=" not in body and "if" not in body:
                 continue
             rhs = body.split("<=", 1)[1] if "<=" in body and "if" not in body else body
             for name, pattern, repl in OPERATORS:
-                if re.search(pattern, rhs):
+                if pick(rhs, pattern):
                     kind = "control" if CONTROL.search(body) else "data"
                     out.append((path, number, text.rstrip("\n"), kind, name))
                     break
@@ -67,7 +86,8 @@ def mutate(text, operator):
     for name, pattern, repl in OPERATORS:
         if name == operator:
             head, sep, tail = text.partition("<=") if ("<=" in text and "if" not in text) else ("", "", text)
-            return head + sep + re.sub(pattern, repl, tail, count=1)
+            match = pick(tail, pattern)
+            return head + sep + tail[: match.start()] + repl + tail[match.end():]
     raise KeyError(operator)
 
 
@@ -82,7 +102,8 @@ def shuf(lines, count):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", action="append", required=True, help="unit name and its test, as pnp_seq=seq")
-    parser.add_argument("--count", type=int, required=True, help="rows to add for these units")
+    parser.add_argument("--control", type=int, required=True, help="rows to add from control lines")
+    parser.add_argument("--data", type=int, required=True, help="rows to add from data lines")
     opts = parser.parse_args()
     rows = list(csv.DictReader(open(TABLE), delimiter="\t")) if os.path.exists(TABLE) else []
     taken = {(r["file"], r["line"]) for r in rows}
@@ -94,9 +115,8 @@ def main():
                 files[os.path.join("rtl", name)] = unit
     lines = [c for c in eligible(files) if (c[0], str(c[1])) not in taken]
     keyed = {f"{c[0]}:{c[1]}": c for c in lines}
-    half = opts.count // 2
     picked = []
-    for kind, count in (("control", opts.count - half), ("data", half)):
+    for kind, count in (("control", opts.control), ("data", opts.data)):
         pool = sorted(k for k, c in keyed.items() if c[3] == kind)
         picked += shuf(pool, count)
     next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
