@@ -9,7 +9,7 @@ PYTHON ?= python3
 # Extra targets of the testbenches (measurements, unit runs)
 -include $(wildcard dv/*/*.mk)
 
-.PHONY: lint test elab cases model-check clean
+.PHONY: lint test elab cases model-check mutants clean
 
 lint:
 	@echo "lint: verilator -Wall on $(SHIP_F)"
@@ -31,6 +31,12 @@ model-check:
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(ELAB_CMD) $(SHIP_F) 2>&1 | tee $(BUILD)/elab/elab.log
+
+# Units whose own tests pass; their rows of the mutant table run in CI
+MUTANT_UNITS := pnp_dma,pnp_spad,pnp_itx,pnp_ktx,pnp_mac,pnp_acc,pnp_vpu
+
+mutants:
+	SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --out $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)
