@@ -30,7 +30,7 @@ model-check:
 
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(ELAB_CMD) $(SHIP_F) 2>&1 | tee $(BUILD)/elab/elab.log
+	$(ELAB_CMD) $(SHIP_F) > $(BUILD)/elab/elab.log 2>&1; status=$$?; cat $(BUILD)/elab/elab.log; exit $$status
 
 # Units whose own tests pass; their rows of the mutant table run in CI
 MUTANT_UNITS := pnp_dma,pnp_spad,pnp_itx,pnp_ktx,pnp_mac,pnp_acc,pnp_vpu
