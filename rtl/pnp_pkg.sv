@@ -208,6 +208,7 @@ package pnp_pkg;
   // Decoded descriptor
   typedef struct packed {
     mode_e mode;
+    logic mode_bad;
     logic fp16;
     logic stride2;
     logic pad;
@@ -255,6 +256,7 @@ package pnp_pkg;
       w[i] = raw[i*32+:32];
     end
     d.mode = mode_e'(w[0][2:0]);
+    d.mode_bad = w[0][3:0] > 4'd5;
     d.fp16 = w[0][4];
     d.stride2 = w[0][5];
     d.pad = w[0][6];
@@ -308,11 +310,6 @@ package pnp_pkg;
     d.out_rp = w[31][15:0];
     d.out_pp = w[31][31:16];
     return d;
-  endfunction
-
-  // MODE is word 0 bits 3:0; values 6 to 15 are invalid
-  function automatic logic desc_mode_legal(input logic [3:0] mode_field);
-    return mode_field <= 4'd5;
   endfunction
 
   // DMA tasks
