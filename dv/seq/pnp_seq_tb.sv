@@ -1,0 +1,1313 @@
+// Sequencer unit testbench
+
+// The enumeration works in int and compares against narrow enum and struct fields
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+module pnp_seq_tb;
+  import pnp_pkg::*;
+
+  localparam longint MAX_CYCLES_DEFAULT = 2_000_000;
+  localparam logic [39:0] IN_ADDR = 40'h10_0000_0000;
+  localparam logic [39:0] OUT_ADDR = 40'h20_0000_0000;
+  localparam logic [39:0] RES_ADDR = 40'h30_0000_0000;
+  localparam logic [39:0] WGT_ADDR = 40'h40_0000_0000;
+  localparam logic [39:0] PAR_ADDR = 40'h50_0000_0000;
+  localparam int PLANE_BYTES = 32'h0100_0000;
+  localparam int ROW_BYTES = 32'h0001_0000;
+
+  // Layer shape as the test writes it
+  typedef struct {
+    int mode;
+    int fp16;
+    int s2;
+    int pad;
+    int pool;
+    int res;
+    int stream;
+    int in_w;
+    int in_h;
+    int in_c;
+    int out_c;
+    int band_rows;
+    int blocks;
+    int src_spad;
+    int dst_spad;
+    int spad_bytes;
+    int region_start;
+  } shape_t;
+
+  // Sizes derived from the specification
+  typedef struct {
+    int k, s, p, tw, th, out_w, out_h, ib, ob, tc, tr, pw, ph, pair_bytes, taps, direct;
+    int band_in_rows, band_in_cols, need_h;
+  } geo_t;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  longint max_cycles;
+  int errors;
+  logic abort;
+  logic drop_valid;
+  idx_t drop_idx;
+  logic clear;
+
+
+  // Device ports
+  logic desc_valid;
+  desc_t desc;
+  idx_t desc_idx;
+  logic desc_ready;
+  logic desc_done_valid;
+  idx_t desc_done_idx;
+  logic inval_valid;
+  idx_t inval_idx;
+  inval_e inval_code;
+  logic idle;
+  logic load_valid;
+  dma_task_t load;
+  logic load_ready;
+  logic load_done_valid;
+  slot_e load_done_slot;
+  logic store_valid;
+  dma_task_t store;
+  logic store_ready;
+  logic store_read_done_valid;
+  slot_e store_read_done_slot;
+  logic store_done_valid;
+  idx_t store_done_idx;
+  logic store_done_last;
+  logic kreq_valid;
+  kreq_t kreq;
+  logic kreq_ready;
+  logic kset_full;
+  logic step_valid;
+  step_t step;
+  logic step_ready;
+  logic retire_valid;
+  logic retire_task_last;
+  logic job_valid;
+  job_t job;
+  logic job_ready;
+  logic drained_valid;
+  logic drained_buf;
+  logic job_done_valid;
+  job_t job_done;
+  logic stall_load;
+  logic stall_store;
+
+  pnp_seq dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_desc_valid(desc_valid),
+      .i_desc(desc),
+      .i_desc_idx(desc_idx),
+      .o_desc_ready(desc_ready),
+      .o_desc_done_valid(desc_done_valid),
+      .o_desc_done_idx(desc_done_idx),
+      .o_inval_valid(inval_valid),
+      .o_inval_idx(inval_idx),
+      .o_inval_code(inval_code),
+      .i_abort(abort),
+      .i_drop_valid(drop_valid),
+      .i_drop_idx(drop_idx),
+      .i_cons_idx('0),
+      .i_ring_mask(12'hFFF),
+      .i_clear(clear),
+      .o_idle(idle),
+      .o_load_valid(load_valid),
+      .o_load(load),
+      .i_load_ready(load_ready),
+      .i_load_done_valid(load_done_valid),
+      .i_load_done_slot(load_done_slot),
+      .o_store_valid(store_valid),
+      .o_store(store),
+      .i_store_ready(store_ready),
+      .i_store_read_done_valid(store_read_done_valid),
+      .i_store_read_done_slot(store_read_done_slot),
+      .i_store_done_valid(store_done_valid),
+      .i_store_done_idx(store_done_idx),
+      .i_store_done_last(store_done_last),
+      .o_kreq_valid(kreq_valid),
+      .o_kreq(kreq),
+      .i_kreq_ready(kreq_ready),
+      .i_kset_full(kset_full),
+      .o_step_valid(step_valid),
+      .o_step(step),
+      .i_step_ready(step_ready),
+      .i_retire_valid(retire_valid),
+      .i_retire_task_last(retire_task_last),
+      .o_job_valid(job_valid),
+      .o_job(job),
+      .i_job_ready(job_ready),
+      .i_drained_valid(drained_valid),
+      .i_drained_buf(drained_buf),
+      .i_job_done_valid(job_done_valid),
+      .i_job_done(job_done),
+      .o_stall_load(stall_load),
+      .o_stall_store(stall_store)
+  );
+
+  // Layers of the running test, by descriptor index
+  shape_t shape_of[int];
+  desc_t desc_tab[int];
+  int done_count;
+  int done_order[$];
+  int store_hits[string];
+  int tile_hits[string];
+  longint first_load_cycle[int];
+  longint done_cycle[int];
+
+  // Clock and watchdog
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) begin
+      $display("TEST FAILED: watchdog expired after %0d cycles", cycle);
+      $display("layers done %0d, slots %p, load %b store %b step %b kreq %b job %b", done_count,
+               dut.slot_state_r, load_valid, store_valid, step_valid, kreq_valid, job_valid);
+      $display("accept %0d check %0d tiler %0d busy %b count %0d", dut.acc_state_r,
+               dut.u_check.state_r, dut.u_tiler.state_r, dut.tiler_busy, dut.layer_count_r);
+      $finish;
+    end
+  end
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors < 20) $display("check failed at cycle %0d: %s", cycle, what);
+  endtask
+
+  // Geometry of a shape
+  function automatic geo_t geo_of(input shape_t sh);
+    geo_t g;
+    g.direct = (sh.mode == MODE_DIRECT || sh.mode == MODE_DW || sh.mode == MODE_CONV1 ||
+                sh.mode == MODE_MATMUL);
+    g.k = (sh.mode == MODE_CONV1 || sh.mode == MODE_MATMUL) ? 1 : 3;
+    g.s = sh.s2 ? 2 : 1;
+    g.p = sh.pad;
+    g.tw = g.direct ? 16 : (sh.mode == MODE_WINO2 ? 2 : 4);
+    g.th = g.direct ? 1 : (sh.mode == MODE_WINO2 ? 2 : 4);
+    g.out_w = (sh.in_w + 2 * g.p - g.k) / g.s + 1;
+    g.out_h = (sh.in_h + 2 * g.p - g.k) / g.s + 1;
+    g.ib = (sh.in_c + 7) / 8;
+    g.ob = (sh.out_c + 7) / 8;
+    g.pw = g.out_w / 2;
+    g.ph = g.out_h / 2;
+    // Rows that some stored output pixel needs
+    g.need_h = sh.pool ? 2 * g.ph : g.out_h;
+    g.tc = (g.out_w + g.tw - 1) / g.tw;
+    g.tr = (g.need_h + g.th - 1) / g.th;
+    if (sh.mode == MODE_CONV1 || sh.mode == MODE_MATMUL) g.pair_bytes = 64;
+    else if (sh.mode == MODE_DW) g.pair_bytes = 96;
+    else g.pair_bytes = 576;
+    if (sh.fp16) g.pair_bytes = (sh.mode == MODE_DW) ? 160 : 2 * g.pair_bytes;
+    g.taps = (sh.mode == MODE_DIRECT || sh.mode == MODE_DW) ? 9 : (sh.mode == MODE_WINO4 ? 3 : 1);
+    g.band_in_rows = (sh.band_rows * g.th - 1) * g.s + g.k;
+    g.band_in_cols = (g.tc * g.tw - 1) * g.s + g.k;
+    return g;
+  endfunction
+
+  function automatic int words_of(input int px, input int fp16);
+    return fp16 ? px : (px + 1) / 2;
+  endfunction
+
+  // Descriptor with regions packed one after another from word 0
+  function automatic desc_t desc_of(input shape_t sh, input int start);
+    desc_t d;
+    geo_t  g;
+    int in_planes, ro_planes, at, rp, pp, rows;
+    g = geo_of(sh);
+    d = '0;
+    d.mode = mode_e'(sh.mode);
+    d.mode_bad = sh.mode > 5;
+    d.fp16 = sh.fp16;
+    d.stride2 = sh.s2;
+    d.pad = sh.pad;
+    d.stream = sh.stream;
+    d.src_spad = sh.src_spad;
+    d.dst_spad = sh.dst_spad;
+    d.in_w = sh.in_w;
+    d.in_h = sh.in_h;
+    d.in_c = sh.in_c;
+    d.out_c = sh.out_c;
+    d.band_rows = sh.band_rows;
+    d.blocks = sh.blocks;
+    d.post.pool = pool_e'(sh.pool);
+    d.post.res_en = sh.res;
+    d.post.zp_in = 8'sd3;
+    d.in_addr = IN_ADDR;
+    d.in_row_pitch = ROW_BYTES;
+    d.in_plane_pitch = PLANE_BYTES;
+    d.out_addr = OUT_ADDR;
+    d.out_row_pitch = ROW_BYTES;
+    d.out_plane_pitch = PLANE_BYTES;
+    d.res_addr = RES_ADDR;
+
+    // Resident tensors, one pixel block row per 16-byte multiple
+    if (sh.src_spad != 0) begin
+      d.in_addr = 40'(sh.spad_bytes);
+      d.in_row_pitch = ((sh.in_w * (sh.fp16 ? 16 : 8)) + 15) / 16 * 16;
+      d.in_plane_pitch = d.in_row_pitch * sh.in_h;
+    end
+    if (sh.dst_spad != 0) begin
+      d.out_addr = 40'(sh.spad_bytes);
+      d.out_row_pitch = (((sh.pool ? g.pw : g.out_w) * (sh.fp16 ? 16 : 8)) + 15) / 16 * 16;
+      d.out_plane_pitch = d.out_row_pitch * (sh.pool ? g.ph : g.out_h);
+    end
+    d.res_row_pitch = ROW_BYTES;
+    d.res_plane_pitch = PLANE_BYTES;
+    d.wgt_addr = WGT_ADDR;
+    d.par_addr = PAR_ADDR;
+    in_planes = sh.stream ? ((sh.blocks < g.ib) ? sh.blocks : g.ib) :
+        (sh.mode == MODE_DW ? sh.blocks : g.ib);
+    ro_planes = sh.stream ? g.ob : sh.blocks;
+    at = start;
+    rp = words_of(g.band_in_cols, sh.fp16);
+    pp = rp * g.band_in_rows;
+    d.in_rp = rp;
+    d.in_pp = pp;
+    d.in_base[0] = at;
+    at += pp * in_planes;
+    d.in_base[1] = at;
+    at += pp * in_planes;
+    rp = words_of(g.tc * g.tw, sh.fp16);
+    rows = sh.band_rows * g.th;
+    d.res_rp = rp;
+    d.res_pp = rp * rows;
+    if (sh.res) begin
+      d.res_base[0] = at;
+      at += rp * rows * ro_planes;
+      d.res_base[1] = at;
+      at += rp * rows * ro_planes;
+    end
+    rp = words_of(sh.pool ? g.tc * g.tw / 2 : g.tc * g.tw, sh.fp16);
+    rows = sh.pool ? rows / 2 : rows;
+    d.out_rp = rp;
+    d.out_pp = rp * rows;
+    d.out_base[0] = at;
+    at += rp * rows * ro_planes;
+    d.out_base[1] = at;
+    return d;
+  endfunction
+
+  // DMA model
+  typedef struct {
+    longint due;
+    slot_e  slot;
+    idx_t   idx;
+    logic   last;
+  } dma_done_t;
+
+  dma_done_t load_q[$];
+  dma_done_t read_q[$];
+  dma_done_t write_q[$];
+  dma_task_t in_load[2];
+  dma_task_t wgt_load[2];
+  dma_task_t par_load[2];
+  dma_task_t res_load[2];
+  int last_stores[int];
+  int issued_after_drop;
+  longint drop_cycle;
+
+  always @(posedge clk) begin
+    load_ready <= ($urandom % 4) != 0;
+    store_ready <= ($urandom % 4) != 0;
+    load_done_valid <= 1'b0;
+    store_read_done_valid <= 1'b0;
+    store_done_valid <= 1'b0;
+    if (rst_n) begin
+      if (load_valid && load_ready) begin
+        dma_done_t e;
+        if (dut.slot_state_r[load.slot] != SLOT_FREE) fail("load into a slot that is not free");
+        if (!first_load_cycle.exists(load.desc_idx)) first_load_cycle[load.desc_idx] = cycle;
+        check_load(load);
+        if (load.kind == TASK_LOAD_WGT) wgt_load[load.slot==SLOT_WGT1] = load;
+        if (load.kind == TASK_LOAD_PAR) par_load[load.slot==SLOT_PAR1] = load;
+        if (load.kind == TASK_LOAD_ACT && (load.slot == SLOT_RES0 || load.slot == SLOT_RES1))
+          res_load[load.slot==SLOT_RES1] = load;
+        if (load.kind == TASK_LOAD_ACT && (load.slot == SLOT_IN0 || load.slot == SLOT_IN1))
+          in_load[load.slot==SLOT_IN1] = load;
+        e.due  = cycle + 2 + $urandom % 40;
+        e.slot = load.slot;
+        load_q.push_back(e);
+      end
+      if (store_valid && store_ready) begin
+        dma_done_t e;
+        if (dut.slot_state_r[store.slot] != SLOT_READY) fail("store from a slot that is not full");
+        mark_store(store);
+        e.due  = cycle + 2 + $urandom % 30;
+        e.slot = store.slot;
+        e.idx  = store.desc_idx;
+        e.last = store.desc_last;
+        read_q.push_back(e);
+      end
+      if (load_q.size() != 0 && load_q[0].due <= cycle) begin
+        load_done_valid <= 1'b1;
+        load_done_slot  <= load_q[0].slot;
+        void'(load_q.pop_front());
+      end
+      if (read_q.size() != 0 && read_q[0].due <= cycle) begin
+        dma_done_t e;
+        e = read_q.pop_front();
+        store_read_done_valid <= 1'b1;
+        store_read_done_slot  <= e.slot;
+        e.due = cycle + 1 + $urandom % 30;
+        write_q.push_back(e);
+      end
+      if (write_q.size() != 0 && write_q[0].due <= cycle) begin
+        store_done_valid <= 1'b1;
+        store_done_idx   <= write_q[0].idx;
+        store_done_last  <= write_q[0].last;
+        void'(write_q.pop_front());
+      end
+    end
+  end
+
+  // Output pixels a store writes
+  task automatic mark_store(input dma_task_t t);
+    shape_t sh;
+    geo_t   g;
+    int cb0, w, h;
+    sh = shape_of[t.desc_idx];
+    g = geo_of(sh);
+    w = sh.pool ? g.pw : g.out_w;
+    h = sh.pool ? g.ph : g.out_h;
+    cb0 = int'((t.ext_addr - desc_tab[t.desc_idx].out_addr) / desc_tab[t.desc_idx].out_plane_pitch);
+    if (last_stores.exists(t.desc_idx)) fail("store after the last store of its layer");
+    if (t.desc_last) last_stores[t.desc_idx] = 1;
+    if (t.spad_ext != sh.dst_spad || t.fp16 != sh.fp16) fail("store flags");
+    if (t.x0 != 0 || t.cols != w || t.img_w != w || t.img_h != h) fail("store box columns");
+    if (t.sp.base != desc_tab[t.desc_idx].out_base[t.slot==SLOT_OUT1]) fail("store region");
+    for (int p = 0; p < t.planes; p++) begin
+      for (int r = 0; r < t.rows; r++) begin
+        for (int c = 0; c < t.cols; c++) begin
+          string key;
+          int x, y;
+          x = int'(t.x0) + c;
+          y = int'(t.y0) + r;
+          if (x < 0 || x >= w || y < 0 || y >= h || cb0 + p >= g.ob)
+            fail("store outside the image");
+          key = $sformatf("%0d/%0d/%0d/%0d", t.desc_idx, cb0 + p, y, x);
+          if (store_hits.exists(key)) store_hits[key]++;
+          else store_hits[key] = 1;
+        end
+      end
+    end
+  endtask
+
+  // Kernel transform model: one shadow set
+  typedef enum {
+    K_EMPTY,
+    K_LOADING,
+    K_FULL
+  } kstate_e;
+  kstate_e kstate;
+  longint kdue;
+  logic kswapped;
+  kreq_t kreq_q[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kstate <= K_EMPTY;
+      kreq_ready <= 1'b0;
+      kset_full <= 1'b0;
+      kswapped <= 1'b0;
+    end else begin
+      kreq_ready <= (kstate == K_EMPTY) && ($urandom % 3 != 0);
+      if (kreq_valid && kreq_ready) begin
+        kreq_q.push_back(kreq);
+        if (dut.slot_state_r[kreq.half?SLOT_WGT1 : SLOT_WGT0] != SLOT_USER)
+          fail("kernel transform reads a weight half compute does not own");
+        kstate <= K_LOADING;
+        kdue <= cycle + 3 + $urandom % 20;
+        kreq_ready <= 1'b0;
+      end else if (kstate == K_LOADING && kdue <= cycle) begin
+        kstate <= K_FULL;
+        kset_full <= 1'b1;
+        kswapped <= 1'b0;
+      end else if (kstate == K_FULL && kswapped && kdue <= cycle) begin
+        kstate <= K_EMPTY;
+        kset_full <= 1'b0;
+      end
+      if (step_valid && step_ready && step.swap) begin
+        if (kstate != K_FULL || kswapped) fail("swap without a loaded weight set");
+        kswapped <= 1'b1;
+        kdue <= cycle + 1 + $urandom % 4;
+      end
+    end
+  end
+
+  // Accumulation bookkeeping
+  typedef struct {
+    int valid;
+    job_t job;
+    int layer;
+    int ob;
+    int passes[string];
+    int tile_row[string];
+    int rows_written[int];
+    longint row_step[int];
+    int pass_tiles;
+    int first_tiles;
+    string tiles[$];
+  } acc_rec_t;
+
+  acc_rec_t acc[2];
+  kreq_t cur_kreq;
+  int cur_pass_tiles;
+  string cur_pass_key;
+  int cur_ob;
+  int cur_ib;
+  int cur_tap;
+  int prev_x;
+  int prev_y;
+  longint step_no;
+  logic last_fp16 = 1'b0;
+
+  // Array side: steps, retire, drain and post-processing
+  typedef struct {
+    longint due;
+    logic   task_last;
+    logic   drain;
+    logic   buffer;
+  } retire_t;
+
+  retire_t retire_q[$];
+  retire_t drain_q[$];
+  job_t post_q[$];
+  longint post_due[$];
+
+  always @(posedge clk) begin
+    step_ready <= ($urandom % 5) != 0;
+    job_ready <= ($urandom % 3) != 0;
+    retire_valid <= 1'b0;
+    drained_valid <= 1'b0;
+    job_done_valid <= 1'b0;
+    if (rst_n) begin
+      if (job_valid && job_ready) begin
+        if (acc[job.buffer].valid) fail("job for a buffer still in use");
+        acc[job.buffer].passes.delete();
+        acc[job.buffer].tile_row.delete();
+        acc[job.buffer].rows_written.delete();
+        acc[job.buffer].row_step.delete();
+        acc[job.buffer].tiles.delete();
+        acc[job.buffer].valid = 1;
+        acc[job.buffer].job = job;
+        acc[job.buffer].layer = job.desc_idx;
+        acc[job.buffer].ob = -1;
+      end
+      if (step_valid && step_ready) check_step(step);
+      if (retire_q.size() != 0 && retire_q[0].due <= cycle) begin
+        retire_t r;
+        r = retire_q.pop_front();
+        retire_valid <= 1'b1;
+        retire_task_last <= r.task_last;
+        if (r.drain) begin
+          r.due = cycle + 4 + $urandom % 40;
+          drain_q.push_back(r);
+        end
+      end
+      if (drain_q.size() != 0 && drain_q[0].due <= cycle) begin
+        retire_t r;
+        r = drain_q.pop_front();
+        drained_valid <= 1'b1;
+        drained_buf   <= r.buffer;
+        begin
+          job_t j;
+          j = acc[r.buffer].job;
+          if (dut.slot_state_r[j.par_half?SLOT_PAR1 : SLOT_PAR0] != SLOT_USER)
+            fail("post-processing reads parameters it does not own");
+          if (j.post.res_en && dut.slot_state_r[j.res_half?SLOT_RES1 : SLOT_RES0] != SLOT_USER)
+            fail("post-processing reads a residual region it does not own");
+          if (dut.slot_state_r[j.out_half?SLOT_OUT1 : SLOT_OUT0] != SLOT_USER)
+            fail("post-processing writes an output region it does not own");
+        end
+        post_q.push_back(acc[r.buffer].job);
+        post_due.push_back(cycle + 2 + $urandom % 20);
+        acc[r.buffer].valid = 0;
+      end
+      if (post_q.size() != 0 && post_due[0] <= cycle) begin
+        job_done_valid <= 1'b1;
+        job_done <= post_q.pop_front();
+        void'(post_due.pop_front());
+      end
+    end
+  end
+
+  // One step against the enumeration of the specification
+  task automatic check_step(input step_t st);
+    retire_t r;
+    r.due = cycle + 3 + $urandom % 12;
+    r.task_last = st.task_last;
+    r.drain = st.acc_last;
+    r.buffer = st.buffer;
+    retire_q.push_back(r);
+    if (st.swap) begin
+      if (kreq_q.size() == 0) begin
+        fail("swap with no kernel request");
+        return;
+      end
+      cur_kreq = kreq_q.pop_front();
+      cur_pass_tiles = 0;
+      if (cur_kreq.buffer != st.buffer) fail("kernel request for another buffer");
+    end
+    step_no++;
+    if (st.fp16 != last_fp16 && retire_q.size() != 1) fail("format change with steps in flight");
+    last_fp16 = st.fp16;
+    if (st.idle) begin
+      if (st.acc_last || st.task_last || st.swap) fail("idle step with a mark");
+      return;
+    end
+    if (!acc[st.buffer].valid) begin
+      fail("step before its job");
+      return;
+    end
+    begin
+      int layer, h, plane, cb, pair, x, y, img_x, img_y, kx, ky;
+      shape_t sh;
+      geo_t g;
+      dma_task_t il;
+      longint waddr;
+      string tile;
+      layer = acc[st.buffer].layer;
+      sh = shape_of[layer];
+      g = geo_of(sh);
+
+      // Weights: pair block read by this pass
+      waddr = longint'(wgt_load[cur_kreq.half].ext_addr) + longint'(cur_kreq.word) * 32;
+      pair = int'((waddr - longint'(WGT_ADDR)) / g.pair_bytes);
+      if ((waddr - longint'(WGT_ADDR)) % g.pair_bytes != 0) fail("weight word off a pair block");
+      if (sh.mode == MODE_DW) begin
+        cur_ob = pair;
+        cur_ib = pair;
+      end else begin
+        cur_ob = pair / g.ib;
+        cur_ib = pair % g.ib;
+      end
+      cur_tap = (sh.mode == MODE_WINO4) ? cur_kreq.round : cur_kreq.tap;
+      if (acc[st.buffer].ob < 0) acc[st.buffer].ob = cur_ob;
+      if (acc[st.buffer].ob != cur_ob) fail("output block changes inside an accumulation");
+      if (cur_ob != acc[st.buffer].job.out_plane + (sh.stream ? 0 : (cur_ob / sh.blocks) * sh.blocks))
+        fail("job plane does not match the weights");
+
+      // Inputs: plane of the IN region the step reads
+      h = -1;
+      for (int k = 0; k < 2; k++) begin
+        if (in_load[k].desc_idx == layer && st.plane_base >= in_load[k].sp.base &&
+            (st.plane_base - in_load[k].sp.base) % in_load[k].sp.plane_pitch == 0 &&
+            (st.plane_base - in_load[k].sp.base) / in_load[k].sp.plane_pitch < in_load[k].planes)
+          h = k;
+      end
+      if (h < 0) begin
+        fail("step plane outside both IN regions");
+        return;
+      end
+      if (dut.slot_state_r[h?SLOT_IN1 : SLOT_IN0] != SLOT_USER)
+        fail("compute reads an IN slot it does not own");
+      il = in_load[h];
+      plane = (st.plane_base - il.sp.base) / il.sp.plane_pitch;
+      cb = int'((il.ext_addr - desc_tab[layer].in_addr) / desc_tab[layer].in_plane_pitch) + plane;
+      if (cb != cur_ib)
+        fail($sformatf("input block %0d read with weights of block %0d", cb, cur_ib));
+      if (st.lane_mask != ((cb == g.ib - 1 && sh.in_c % 8 != 0) ? 8'((1 << (sh.in_c % 8)) - 1) : 8'hFF))
+        fail("lane mask");
+
+      // Tile origin from the window position
+      img_x = int'(il.x0) + int'(st.ix);
+      img_y = int'(il.y0) + int'(st.iy);
+      if (g.direct) begin
+        kx = (sh.mode == MODE_DIRECT || sh.mode == MODE_DW) ? cur_tap % 3 : 0;
+        ky = (sh.mode == MODE_DIRECT || sh.mode == MODE_DW) ? cur_tap / 3 : 0;
+        if ((img_x + g.p - kx) % g.s != 0 || (img_y + g.p - ky) % g.s != 0)
+          fail("window off the stride");
+        x = (img_x + g.p - kx) / g.s;
+        y = (img_y + g.p - ky) / g.s;
+      end else begin
+        x = img_x + g.p;
+        y = img_y + g.p;
+      end
+      if (x != st.ox) fail($sformatf("output column %0d, window says %0d", st.ox, x));
+      if (x % g.tw != 0 || y % g.th != 0 || x >= g.tc * g.tw || y >= g.tr * g.th || y < 0)
+        fail($sformatf("tile origin (%0d, %0d) off the tile grid", x, y));
+      if (sh.pool && g.direct && cur_pass_tiles % 2 == 1 && (x != prev_x || y != prev_y + 1 || prev_y % 2 != 0))
+        fail("pooling pair out of order");
+      prev_x = x;
+      prev_y = y;
+      tile   = $sformatf("%0d/%0d", y, x);
+      begin
+        int reach_x, reach_y;
+        reach_x = g.direct ? 15 * g.s : (sh.mode == MODE_WINO2 ? 3 : 5);
+        reach_y = g.direct ? 0 : (sh.mode == MODE_WINO2 ? 3 : 5);
+        if (int'(st.ix) + reach_x >= int'(il.cols) || int'(st.iy) + reach_y >= int'(il.rows))
+          fail("window reaches past the loaded band");
+      end
+      if (cur_pass_tiles == 0) begin
+        if (cur_kreq.sum_clear != (acc[st.buffer].passes.size() == 0)) fail("sum_clear mark");
+        if (cur_kreq.sum_last != (acc[st.buffer].passes.size() ==
+                                  ((sh.mode == MODE_DW) ? 1 : g.ib) * g.taps - 1))
+          fail("sum_last mark");
+        if (cur_kreq.in_mask != st.lane_mask) fail("kernel request input mask");
+        if (longint'(cur_kreq.word) * 32 + g.pair_bytes > longint'(wgt_load[cur_kreq.half].lin_words) * 32)
+          fail("pass reads past its weight load");
+      end
+
+      // Rows, write or add
+      if (acc[st.buffer].tile_row.exists(tile)) begin
+        if (acc[st.buffer].tile_row[tile] != st.row % 16 + (sh.mode == MODE_WINO4 ? 0 : st.row - st.row % 16))
+          fail("tile moved to another accumulator row");
+      end else begin
+        acc[st.buffer].tile_row[tile] = (sh.mode == MODE_WINO4) ? st.row % 16 : st.row;
+        acc[st.buffer].tiles.push_back(tile);
+      end
+      if (sh.mode == MODE_WINO4 && st.row / 16 != cur_tap) fail("F(4x4) row outside its round");
+      if (st.add != acc[st.buffer].rows_written.exists(st.row)) fail("write or add mark");
+      acc[st.buffer].rows_written[st.row] = 1;
+      if (acc[st.buffer].row_step.exists(
+              st.row
+          ) && step_no - acc[st.buffer].row_step[st.row] < ACC_RMW_LAT)
+        fail("accumulator row updated again too soon");
+      acc[st.buffer].row_step[st.row] = step_no;
+      cur_pass_tiles++;
+
+      // Pass bookkeeping at its last tile
+      if (cur_pass_tiles == acc[st.buffer].job.tiles) begin
+        string pk;
+        pk = $sformatf("%0d/%0d", cur_ib, cur_tap);
+        if (acc[st.buffer].passes.exists(pk)) fail("pass repeated");
+        acc[st.buffer].passes[pk] = 1;
+      end
+      if (st.acc_last) finish_acc(st.buffer, sh, g);
+    end
+  endtask
+
+  // Load boxes against the specification
+  task automatic check_load(input dma_task_t t);
+    shape_t sh;
+    geo_t g;
+    desc_t d;
+    int half;
+    sh = shape_of[t.desc_idx];
+    g  = geo_of(sh);
+    d  = desc_tab[t.desc_idx];
+    if (t.fp16 != sh.fp16) fail("load format");
+    unique case (t.kind)
+      TASK_LOAD_WGT: begin
+        half = (t.slot == SLOT_WGT1);
+        if ((t.ext_addr - WGT_ADDR) % g.pair_bytes != 0) fail("weight load off a pair block");
+        if ((t.lin_words * 32) % g.pair_bytes != 0) fail("weight load size");
+        if (t.lin_dst != (half << (WBUF_AW - 1))) fail("weight load destination");
+        if (t.lin_words > WBUF_HALF_WORDS) fail("weight load past its half");
+      end
+      TASK_LOAD_PAR: begin
+        half = (t.slot == SLOT_PAR1);
+        if ((t.ext_addr - PAR_ADDR) % 128 != 0) fail("parameter load off an output block");
+        if (t.lin_words % 4 != 0 || t.lin_words == 0) fail("parameter load size");
+        if (t.lin_dst[PBUF_AW-1:0] != (half << (PBUF_AW - 1))) fail("parameter load destination");
+      end
+      default: begin
+        if (t.slot == SLOT_IN0 || t.slot == SLOT_IN1) begin
+          half = (t.slot == SLOT_IN1);
+          if (int'(t.x0) != -g.p || t.cols != g.band_in_cols || t.img_w != sh.in_w ||
+              t.img_h != sh.in_h)
+            fail("input box columns or image");
+          if (!sh.fp16 && t.pad_value[7:0] != d.post.zp_in) fail("input padding value");
+          if (t.spad_ext != sh.src_spad) fail("input source flag");
+          if (t.sp.base != d.in_base[half] || t.sp.row_pitch != d.in_rp ||
+              t.sp.plane_pitch != d.in_pp)
+            fail("input region");
+          if ((int'(t.y0) + g.p) % (g.s * g.th) != 0) fail("input rows off the tile grid");
+          if (int'(t.rows) < g.k || (int'(t.rows) - g.k) % (g.s * g.th) != g.s * g.th - g.s)
+            fail("input row count");
+          if (!sh.stream && (int'(t.y0) + g.p) % (g.s * g.th * sh.band_rows) != 0)
+            fail("input band start");
+          if (!sh.stream && sh.mode != MODE_DW && (t.planes != g.ib || t.ext_addr != d.in_addr))
+            fail("input band planes");
+        end else begin
+          half = (t.slot == SLOT_RES1);
+          if (t.x0 != 0 || t.cols != g.tc * g.tw || t.img_w != g.out_w || t.img_h != g.out_h)
+            fail("residual box");
+          if (t.y0 % (g.th * sh.band_rows) != 0) fail("residual band start");
+          if (t.sp.base != d.res_base[half]) fail("residual region");
+        end
+      end
+    endcase
+  endtask
+
+  // Drain job of an accumulation
+  task automatic check_job(input job_t j, input int ob, input shape_t sh, input geo_t g);
+    desc_t d;
+    logic [7:0] mask;
+    d = desc_tab[j.desc_idx];
+    mask = (ob == g.ob - 1 && sh.out_c % 8 != 0) ? 8'((1 << (sh.out_c % 8)) - 1) : 8'hFF;
+    if (j.out_mask != mask) fail("job output mask");
+    if (j.mode != mode_e'(sh.mode) || j.tile_cols != g.tc) fail("job mode or tile columns");
+    if (j.pool_pairs != (sh.pool != 0 && g.direct)) fail("job pooling pairs");
+    if (j.out_region.base != d.out_base[j.out_half] || j.out_region.row_pitch != d.out_rp)
+      fail("job output region");
+    if (par_load[j.par_half].ext_addr + j.par_word * 32 != PAR_ADDR + ob * 128 ||
+        j.par_word + 4 > par_load[j.par_half].lin_words)
+      fail("job parameter records");
+    if (sh.res && (res_load[j.res_half].ext_addr - RES_ADDR) / PLANE_BYTES + j.res_plane != ob)
+      fail("job residual plane");
+  endtask
+
+  // Accumulation complete: its passes and its tiles
+  task automatic finish_acc(input logic b, input shape_t sh, input geo_t g);
+    int want;
+    want = ((sh.mode == MODE_DW) ? 1 : g.ib) * g.taps;
+    check_job(acc[b].job, acc[b].ob, sh, g);
+    if (acc[b].passes.size() != want)
+      fail($sformatf("accumulation has %0d passes, expected %0d", acc[b].passes.size(), want));
+    if (acc[b].tiles.size() != acc[b].job.tiles) fail("job tile count");
+    foreach (acc[b].tiles[n]) begin
+      string key;
+      key = $sformatf("%0d/%0d/%s", acc[b].layer, acc[b].ob, acc[b].tiles[n]);
+      if (tile_hits.exists(key)) tile_hits[key]++;
+      else tile_hits[key] = 1;
+    end
+  endtask
+
+  // Nothing new of a dropped descriptor after the drop, beyond its open accumulation
+  always @(posedge clk) begin
+    if (rst_n && (drop_valid || abort) && cycle > drop_cycle + 1) begin
+      if (store_valid && store_ready && (abort || store.desc_idx >= drop_idx))
+        fail("store of a dropped descriptor");
+      if (load_valid && load_ready && (abort || load.desc_idx >= drop_idx)) issued_after_drop++;
+    end
+  end
+
+  // Stall cycles as the device counts them
+  longint stall_load_cycles;
+  longint stall_store_cycles;
+  always @(posedge clk) begin
+    if (rst_n && stall_load) stall_load_cycles++;
+    if (rst_n && stall_store) stall_store_cycles++;
+  end
+
+  // Completion order
+  always @(posedge clk) begin
+    if (rst_n && inval_valid && inval_idx < 100)
+      fail($sformatf("descriptor %0d rejected by check %0d", inval_idx, inval_code));
+    if (rst_n && desc_done_valid) begin
+      done_order.push_back(desc_done_idx);
+      done_cycle[desc_done_idx] = cycle;
+      done_count++;
+    end
+  end
+
+  // Every output pixel stored once and every tile computed once per output block
+  task automatic check_layer(input int idx);
+    shape_t sh;
+    geo_t   g;
+    int w, h, missing, extra;
+    sh = shape_of[idx];
+    g = geo_of(sh);
+    w = sh.pool ? g.pw : g.out_w;
+    h = sh.pool ? g.ph : g.out_h;
+    missing = 0;
+    extra = 0;
+    for (int cb = 0; cb < g.ob; cb++) begin
+      for (int y = 0; y < h; y++) begin
+        for (int x = 0; x < w; x++) begin
+          string key;
+          key = $sformatf("%0d/%0d/%0d/%0d", idx, cb, y, x);
+          if (!store_hits.exists(key)) missing++;
+          else if (store_hits[key] != 1) extra++;
+        end
+      end
+      for (int tr = 0; tr < g.tr; tr++) begin
+        for (int tc = 0; tc < g.tc; tc++) begin
+          string key;
+          key = $sformatf("%0d/%0d/%0d/%0d", idx, cb, tr * g.th, tc * g.tw);
+          if (!tile_hits.exists(key)) missing++;
+          else if (tile_hits[key] != 1) extra++;
+        end
+      end
+    end
+    if (!last_stores.exists(idx)) fail("layer without a last store");
+    if (missing + extra != 0)
+      fail($sformatf("layer %0d: %0d pixels or tiles missing, %0d repeated", idx, missing, extra));
+    $display("layer %0d checked: mode %0d, %0dx%0d, %0d to %0d channels, %0d tiles", idx, sh.mode,
+             g.out_w, g.out_h, sh.in_c, sh.out_c, g.tc * g.tr * g.ob);
+  endtask
+
+  function automatic shape_t mk(input int mode, input int in_w, input int in_h, input int in_c,
+                                input int out_c, input int pad, input int s2, input int band_rows,
+                                input int blocks);
+    shape_t sh;
+    sh = '{default: 0};
+    sh.mode = mode;
+    sh.in_w = in_w;
+    sh.in_h = in_h;
+    sh.in_c = in_c;
+    sh.out_c = out_c;
+    sh.pad = pad;
+    sh.s2 = s2;
+    sh.band_rows = band_rows;
+    sh.blocks = blocks;
+    return sh;
+  endfunction
+
+  // Hand one descriptor to the device
+  task automatic send(input int idx, input desc_t d);
+    @(negedge clk);
+    desc = d;
+    desc_idx = idx;
+    desc_valid = 1'b1;
+    while (!desc_ready) @(negedge clk);
+    @(negedge clk);
+    desc_valid = 1'b0;
+  endtask
+
+  task automatic run_layers(input shape_t list[$]);
+    int base;
+    base = done_count;
+    foreach (list[n]) begin
+      int idx;
+      idx = base + n;
+      shape_of[idx] = list[n];
+      desc_tab[idx] = desc_of(list[n], list[n].region_start);
+      $display("sending layer %0d", idx);
+      send(idx, desc_tab[idx]);
+    end
+    while (done_count < base + list.size()) @(posedge clk);
+    repeat (200) @(posedge clk);
+    foreach (list[n]) begin
+      check_layer(base + n);
+      if (done_order[base+n] != base + n) fail("descriptors completed out of order");
+    end
+    if (!idle) fail("not idle after the last layer");
+    $display("stall cycles: %0d waiting for loads, %0d for an output slot or buffer",
+             stall_load_cycles, stall_store_cycles);
+    if (stall_load_cycles == 0) fail("load stall never rose");
+  endtask
+
+  // Layer shapes of the shape test
+  task automatic test_shapes();
+    shape_t l  [$];
+    shape_t sh;
+    l.push_back(mk(MODE_DIRECT, 20, 9, 13, 16, 1, 0, 2, 2));
+    l.push_back(mk(MODE_DIRECT, 33, 17, 3, 8, 1, 1, 3, 1));
+    l.push_back(mk(MODE_DW, 18, 6, 16, 16, 1, 0, 2, 1));
+    l.push_back(mk(MODE_DW, 21, 7, 24, 24, 1, 1, 1, 2));
+    l.push_back(mk(MODE_CONV1, 40, 3, 24, 20, 0, 0, 2, 2));
+    l.push_back(mk(MODE_CONV1, 13, 7, 8, 8, 0, 1, 2, 1));
+    l.push_back(mk(MODE_MATMUL, 70, 1, 16, 8, 0, 0, 1, 1));
+    l.push_back(mk(MODE_DIRECT, 1, 1, 5, 3, 1, 0, 1, 1));
+    l.push_back(mk(MODE_CONV1, 1, 9, 8, 16, 0, 0, 4, 2));
+    l.push_back(mk(MODE_WINO2, 14, 14, 8, 16, 1, 0, 2, 2));
+    l.push_back(mk(MODE_WINO2, 7, 5, 13, 8, 0, 0, 1, 1));
+    l.push_back(mk(MODE_DIRECT, 1100, 2, 8, 8, 1, 0, 1, 1));
+    l.push_back(mk(MODE_WINO2, 140, 3, 8, 8, 1, 0, 1, 1));
+    l.push_back(mk(MODE_CONV1, 20, 7, 8, 40, 0, 0, 2, 2));
+    sh = mk(MODE_WINO4, 18, 10, 8, 8, 1, 0, 1, 1);
+    sh.fp16 = 1;
+    l.push_back(sh);
+    sh = mk(MODE_DIRECT, 10, 4, 8, 16, 1, 0, 2, 2);
+    sh.res = 1;
+    l.push_back(sh);
+    run_layers(l);
+    if (stall_store_cycles == 0) fail("store stall never rose");
+  endtask
+
+  // Pooling, with odd tile counts per row
+  task automatic test_pool();
+    shape_t l  [$];
+    shape_t sh;
+    sh = mk(MODE_WINO2, 14, 14, 8, 8, 1, 0, 2, 1);
+    sh.pool = 1;
+    l.push_back(sh);
+    sh = mk(MODE_WINO2, 10, 9, 8, 8, 1, 0, 3, 1);
+    sh.pool = 2;
+    l.push_back(sh);
+    sh = mk(MODE_WINO2, 26, 6, 8, 16, 1, 0, 1, 2);
+    sh.pool = 1;
+    l.push_back(sh);
+    sh = mk(MODE_DIRECT, 70, 5, 8, 8, 1, 0, 2, 1);
+    sh.pool = 1;
+    l.push_back(sh);
+    sh = mk(MODE_DIRECT, 208, 6, 8, 8, 1, 0, 4, 1);
+    sh.pool = 2;
+    l.push_back(sh);
+    sh = mk(MODE_DIRECT, 530, 4, 8, 8, 1, 0, 2, 1);
+    sh.pool = 1;
+    l.push_back(sh);
+    sh = mk(MODE_CONV1, 112, 7, 8, 8, 0, 0, 2, 1);
+    sh.pool = 1;
+    l.push_back(sh);
+    run_layers(l);
+  endtask
+
+  // Streaming order: three chunks, two output blocks
+  task automatic test_stream();
+    shape_t l  [$];
+    shape_t sh;
+    sh = mk(MODE_DIRECT, 12, 5, 40, 16, 1, 0, 2, 2);
+    sh.stream = 1;
+    l.push_back(sh);
+    sh = mk(MODE_WINO2, 9, 9, 24, 16, 1, 0, 2, 1);
+    sh.stream = 1;
+    l.push_back(sh);
+    sh = mk(MODE_CONV1, 30, 4, 20, 24, 0, 0, 1, 2);
+    sh.stream = 1;
+    sh.res = 1;
+    l.push_back(sh);
+    sh = mk(MODE_DW, 12, 4, 16, 16, 1, 0, 2, 2);
+    sh.stream = 1;
+    l.push_back(sh);
+    run_layers(l);
+  endtask
+
+  // One descriptor per check
+  task automatic test_invalid();
+    shape_t base_shape;
+    desc_t d;
+    int idx;
+    base_shape = mk(MODE_DIRECT, 8, 4, 8, 8, 1, 0, 2, 1);
+    for (int n = 1; n <= 13; n++) begin
+      shape_t sh;
+      sh = base_shape;
+      unique case (n)
+        1: sh.mode = 6;
+        2: sh.mode = MODE_WINO4;
+        3: begin
+          sh.mode = MODE_WINO2;
+          sh.s2   = 1;
+        end
+        4: sh.mode = MODE_CONV1;
+        5: sh.pool = 3;
+        6: sh.in_w = 0;
+        7: begin
+          sh.mode  = MODE_DW;
+          sh.out_c = 16;
+        end
+        8: sh.band_rows = 0;
+        9: sh.blocks = 33;
+        12: begin
+          sh.in_c   = 1024;
+          sh.blocks = 2;
+          sh.out_c  = 16;
+          sh.in_w   = 4;
+          sh.in_h   = 1;
+        end
+        default: ;
+      endcase
+      d = desc_of(sh, 0);
+      if (n == 10) d.in_base[0] = 16'hFFF0;
+      if (n == 11) d.out_base[0] = d.in_base[1];
+      if (n == 13) d.in_rp = 1;
+      idx = 100 + n;
+      shape_of[idx] = sh;
+      desc_tab[idx] = d;
+      send(idx, d);
+      begin
+        longint t0;
+        t0 = cycle;
+        while (!inval_valid && cycle < t0 + 2000) @(posedge clk);
+        if (!inval_valid) fail($sformatf("check %0d not reported", n));
+        else if (inval_code != inval_e'(n) || inval_idx != idx)
+          fail($sformatf("check %0d reported as %0d", n, inval_code));
+        else $display("check %0d reported", n);
+      end
+      @(posedge clk);
+    end
+    repeat (100) @(posedge clk);
+    if (first_load_cycle.size() != 0) fail("invalid descriptor issued a load");
+    if (!idle) fail("not idle after invalid descriptors");
+  endtask
+
+  // Back to back layers: the second reads the first one's output region
+  task automatic test_cross();
+    shape_t a, b, c;
+    desc_t da, db, dc;
+    a = mk(MODE_DIRECT, 20, 8, 8, 16, 1, 0, 2, 2);
+    b = mk(MODE_CONV1, 20, 8, 16, 8, 0, 0, 2, 1);
+    c = mk(MODE_CONV1, 20, 8, 16, 8, 0, 0, 2, 1);
+    da = desc_of(a, 0);
+    db = desc_of(b, int'(da.out_base[0]));
+    dc = desc_of(c, 30000);
+    shape_of[0] = a;
+    shape_of[1] = b;
+    shape_of[2] = c;
+    desc_tab[0] = da;
+    desc_tab[1] = db;
+    desc_tab[2] = dc;
+    send(0, da);
+    send(1, db);
+    send(2, dc);
+    while (done_count < 3) @(posedge clk);
+    repeat (200) @(posedge clk);
+    for (int n = 0; n < 3; n++) check_layer(n);
+    if (first_load_cycle[1] <= done_cycle[0])
+      fail("overlapping layer started before the older one finished");
+    else
+      $display(
+          "overlapping layer waited: first load at %0d, older layer done at %0d",
+          first_load_cycle[1],
+          done_cycle[0]
+      );
+    if (done_order[0] != 0 || done_order[1] != 1 || done_order[2] != 2) fail("completion order");
+    if (!idle) fail("not idle after the last layer");
+  endtask
+
+  // A layer that reads the previous layer's output tensor from the scratchpad
+  task automatic test_spad();
+    shape_t a, b;
+    a = mk(MODE_CONV1, 16, 4, 8, 16, 0, 0, 2, 2);
+    a.dst_spad = 1;
+    a.spad_bytes = 32'h8_0000;
+    b = mk(MODE_DIRECT, 16, 4, 16, 8, 1, 0, 2, 1);
+    b.src_spad = 1;
+    b.spad_bytes = 32'h8_0000;
+    shape_of[0] = a;
+    shape_of[1] = b;
+    desc_tab[0] = desc_of(a, 0);
+    desc_tab[1] = desc_of(b, 10000);
+    send(0, desc_tab[0]);
+    send(1, desc_tab[1]);
+    while (done_count < 2) @(posedge clk);
+    repeat (200) @(posedge clk);
+    check_layer(0);
+    check_layer(1);
+    if (first_load_cycle[1] <= done_cycle[0]) fail("reader of a resident tensor started early");
+    else
+      $display(
+          "resident tensor reader waited: first load at %0d, writer done at %0d",
+          first_load_cycle[1],
+          done_cycle[0]
+      );
+    if (!idle) fail("not idle after the last layer");
+  endtask
+
+  // Words the six regions of a shape take, packed as desc_of packs them
+  function automatic int region_words(input shape_t sh);
+    geo_t g;
+    int in_planes, ro_planes, rows, total;
+    g = geo_of(sh);
+    in_planes = sh.stream ? ((sh.blocks < g.ib) ? sh.blocks : g.ib) :
+        (sh.mode == MODE_DW ? sh.blocks : g.ib);
+    ro_planes = sh.stream ? g.ob : sh.blocks;
+    rows = sh.band_rows * g.th;
+    total = 2 * in_planes * words_of(g.band_in_cols, sh.fp16) * g.band_in_rows;
+    if (sh.res) total += 2 * ro_planes * words_of(g.tc * g.tw, sh.fp16) * rows;
+    total += 2 * ro_planes * words_of(
+        sh.pool ? g.tc * g.tw / 2 : g.tc * g.tw, sh.fp16
+    ) * (sh.pool ? rows / 2 : rows);
+    return total;
+  endfunction
+
+  // Random legal shape, small enough for the scratchpad
+  function automatic shape_t random_shape();
+    shape_t sh;
+    geo_t g;
+    int words;
+    do begin
+      sh = '{default: 0};
+      sh.mode = $urandom % 6;
+      sh.fp16 = (sh.mode == MODE_WINO4) ? 1 : (($urandom % 4) == 0);
+      sh.s2 = (sh.mode == MODE_DIRECT || sh.mode == MODE_DW || sh.mode == MODE_CONV1) ?
+          ($urandom % 3 == 0) : 0;
+      sh.pad = (sh.mode == MODE_CONV1 || sh.mode == MODE_MATMUL) ? 0 : ($urandom % 4 != 0);
+      sh.in_w = 1 + $urandom % (($urandom % 5 == 0) ? 300 : 40);
+      sh.in_h = (sh.mode == MODE_MATMUL) ? 1 : 1 + $urandom % 14;
+      sh.in_c = 1 + $urandom % 40;
+      sh.out_c = (sh.mode == MODE_DW) ? sh.in_c : 1 + $urandom % 40;
+      sh.res = ($urandom % 4 == 0);
+      sh.stream = ($urandom % 3 == 0);
+      sh.blocks = 1 + $urandom % 4;
+      g = geo_of(sh);
+      sh.pool = (g.out_w >= 2 && g.out_h >= 2 && $urandom % 3 == 0) ? 1 + $urandom % 2 : 0;
+      sh.band_rows = 1 + $urandom % 4;
+      if (sh.pool != 0 && g.direct && sh.band_rows % 2 == 1) sh.band_rows++;
+      g = geo_of(sh);
+      words = region_words(sh);
+    end while (sh.in_w + 2 * sh.pad < g.k || sh.in_h + 2 * sh.pad < g.k || words >= 60000);
+
+    // Half of the small layers go to the upper half, so neighbours may run side by side
+    if (words < 32000 && ($urandom % 2) == 1) sh.region_start = 32768;
+    return sh;
+  endfunction
+
+  task automatic test_random();
+    shape_t l[$];
+    for (int n = 0; n < 24; n++) begin
+      shape_t sh;
+      sh = random_shape();
+      $display(
+          "random layer %0d: mode %0d fp16 %0d stride %0d pad %0d pool %0d res %0d stream %0d, %0dx%0d, %0d to %0d, band %0d, blocks %0d",
+          n, sh.mode, sh.fp16, sh.s2 + 1, sh.pad, sh.pool, sh.res, sh.stream, sh.in_w, sh.in_h,
+          sh.in_c, sh.out_c, sh.band_rows, sh.blocks);
+      l.push_back(sh);
+    end
+    run_layers(l);
+  endtask
+
+  // Reset in mid-traffic, then a descriptor in the first cycle after reset
+  task automatic test_reset();
+    shape_t a, b, e;
+    a = mk(MODE_DIRECT, 20, 9, 13, 16, 1, 0, 1, 1);
+    b = mk(MODE_DIRECT, 12, 5, 40, 16, 1, 0, 1, 2);
+    b.stream = 1;
+    e = mk(MODE_WINO2, 14, 14, 8, 16, 1, 0, 2, 2);
+    shape_of[0] = a;
+    shape_of[1] = b;
+    shape_of[10] = e;
+    desc_tab[0] = desc_of(a, 0);
+    desc_tab[1] = desc_of(b, 20000);
+    desc_tab[10] = desc_of(e, 0);
+    send(0, desc_tab[0]);
+    send(1, desc_tab[1]);
+    while (!first_load_cycle.exists(1)) @(posedge clk);
+    repeat ($urandom % 400) @(posedge clk);
+
+    // Reset the device and the models, with a descriptor already waiting
+    @(negedge clk);
+    $display("reset at cycle %0d", cycle);
+    rst_n = 1'b0;
+    load_q.delete();
+    read_q.delete();
+    write_q.delete();
+    retire_q.delete();
+    drain_q.delete();
+    post_q.delete();
+    post_due.delete();
+    kreq_q.delete();
+    acc[0].valid = 0;
+    acc[1].valid = 0;
+    desc = desc_tab[10];
+    desc_idx = 10;
+    desc_valid = 1'b1;
+    repeat (3) begin
+      @(negedge clk);
+      if (desc_ready) fail("descriptor port ready during reset");
+    end
+    rst_n = 1'b1;
+    @(negedge clk);
+    if (dut.acc_state_r == 0) fail("descriptor not taken in the first cycle after reset");
+    desc_valid = 1'b0;
+    done_order.delete();
+    while (done_order.size() == 0) @(posedge clk);
+    repeat (200) @(posedge clk);
+    if (done_order[0] != 10 || done_order.size() != 1) fail("only the new layer may complete");
+    check_layer(10);
+    if (!idle) fail("not idle after the last layer");
+  endtask
+
+  // Drop or abort in mid-layer, then clear and run a fresh layer
+  task automatic test_drop(input int use_abort);
+    shape_t a, b, c, e;
+    longint t0;
+    a = mk(MODE_DIRECT, 20, 9, 13, 16, 1, 0, 1, 1);
+    b = mk(MODE_DIRECT, 12, 5, 40, 16, 1, 0, 1, 2);
+    b.stream = 1;
+    c = mk(MODE_CONV1, 20, 7, 8, 40, 0, 0, 2, 2);
+    e = mk(MODE_WINO2, 14, 14, 8, 16, 1, 0, 2, 2);
+    shape_of[0] = a;
+    shape_of[1] = b;
+    shape_of[2] = c;
+    shape_of[3] = e;
+    desc_tab[0] = desc_of(a, 0);
+    desc_tab[1] = desc_of(b, 20000);
+    desc_tab[2] = desc_of(c, 40000);
+    desc_tab[3] = desc_of(e, 0);
+    send(0, desc_tab[0]);
+    send(1, desc_tab[1]);
+    send(2, desc_tab[2]);
+    while (!first_load_cycle.exists(1)) @(posedge clk);
+    repeat (100 + $urandom % 200) @(posedge clk);
+
+    // Mode 2 drops while the streaming layer has an accumulation open
+    if (use_abort == 2) begin
+      while (!(acc[0].valid && acc[0].layer == 1) && !(acc[1].valid && acc[1].layer == 1))
+      @(posedge clk);
+      repeat ($urandom % 20) @(posedge clk);
+      while (!dut.comp_open) @(posedge clk);
+    end
+    @(negedge clk);
+    drop_cycle = cycle;
+    if (use_abort == 1) abort = 1'b1;
+    else begin
+      drop_idx   = 1;
+      drop_valid = 1'b1;
+    end
+    $display("%s at cycle %0d", (use_abort == 1) ? "abort" : "drop of descriptor 1", cycle);
+    t0 = cycle;
+    while (!(idle && load_q.size() == 0 && read_q.size() == 0 && write_q.size() == 0 &&
+             retire_q.size() == 0 && drain_q.size() == 0 && post_q.size() == 0))
+      @(negedge clk);
+    repeat (4) @(negedge clk);
+    if (!idle) fail("idle dropped again with nothing to do");
+    $display("idle %0d cycles later, %0d loads of dropped layers finished an open accumulation",
+             cycle - t0, issued_after_drop);
+    if (use_abort != 1 && issued_after_drop > 6) fail("dropped layer kept loading");
+    foreach (done_order[n]) if (done_order[n] != 0) fail("dropped descriptor completed");
+    if (use_abort != 1 && (done_order.size() != 1))
+      fail($sformatf("older descriptor did not complete: %p", done_order));
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    abort = 1'b0;
+    drop_valid = 1'b0;
+    @(negedge clk);
+    for (int n = 0; n < SLOTS; n++)
+      if (dut.slot_state_r[n] != SLOT_FREE) fail("slot not free after clear");
+    if (kreq_q.size() != 0) fail("kernel requests left after the drop");
+    send(3, desc_tab[3]);
+    while (!(done_order.size() != 0 && done_order[done_order.size()-1] == 3)) @(posedge clk);
+    repeat (200) @(posedge clk);
+    check_layer(3);
+    if (!idle) fail("not idle after the last layer");
+  endtask
+
+  initial begin
+    string name;
+    errors = 0;
+    cycle = 0;
+    done_count = 0;
+    max_cycles = MAX_CYCLES_DEFAULT;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    if (!$value$plusargs("test=%s", name)) name = "shapes";
+    rst_n = 1'b0;
+    abort = 1'b0;
+    drop_valid = 1'b0;
+    drop_idx = '0;
+    clear = 1'b0;
+    drop_cycle = 0;
+    issued_after_drop = 0;
+    desc_valid = 1'b0;
+    desc = '0;
+    desc_idx = '0;
+    in_load[0] = '0;
+    in_load[1] = '0;
+    in_load[0].desc_idx = '1;
+    in_load[1].desc_idx = '1;
+    wgt_load[0] = '0;
+    wgt_load[1] = '0;
+    acc[0].valid = 0;
+    acc[1].valid = 0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    $display("running %s", name);
+    unique case (name)
+      "shapes": test_shapes();
+      "pool": test_pool();
+      "stream": test_stream();
+      "invalid": test_invalid();
+      "cross": test_cross();
+      "drop": test_drop(0);
+      "spad": test_spad();
+      "reset": test_reset();
+      "random": test_random();
+      "abort": test_drop(1);
+      "drop_open": test_drop(2);
+      default: fail({"unknown test ", name});
+    endcase
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d checks failed", errors);
+    $finish;
+  end
+
+endmodule

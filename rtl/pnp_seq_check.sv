@@ -1,0 +1,580 @@
+// Descriptor checks and layer geometry
+
+module pnp_seq_check
+  import pnp_pkg::*;
+  import pnp_seq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
+    input logic i_valid,
+    input desc_t i_desc,
+    input idx_t i_desc_idx,
+    output logic o_ready,
+    output logic o_done,
+    output logic o_ok,
+    output inval_e o_code,
+    output idx_t o_desc_idx,
+    output desc_t o_desc,
+    output layer_cfg_t o_cfg
+);
+
+  localparam int unsigned PRODUCTS = 16;
+  localparam int unsigned PROD_W = 48;
+  localparam int unsigned EXT_W = 34;
+  localparam int unsigned SPAD_TOP = 1 << SPAD_AW;
+  localparam int unsigned WGT_HALF_BYTES = WBUF_HALF_WORDS * (WBUF_WW / 8);
+  localparam int unsigned DIM_MAX = 4096;
+  localparam int unsigned CH_MAX = 8192;
+  localparam int unsigned BLOCKS_MAX = 32;
+
+  typedef enum logic [3:0] {
+    CK_IDLE,
+    CK_SIZE,
+    CK_TILE,
+    CK_MUL,
+    CK_BATCH,
+    CK_EXT,
+    CK_SPAN,
+    CK_RESULT,
+    CK_DONE
+  } ck_state_e;
+
+  // Product numbers
+  typedef enum logic [3:0] {
+    P_IN_PLANES,
+    P_IN_ROWS,
+    P_RES_PLANES,
+    P_RES_ROWS,
+    P_OUT_PLANES,
+    P_OUT_ROWS,
+    P_SRC_PLANES,
+    P_SRC_ROWS,
+    P_DST_PLANES,
+    P_DST_ROWS,
+    P_OB_WORDS,
+    P_GROUP_WORDS,
+    P_CHUNK_WORDS,
+    P_IN_STRIDE,
+    P_RES_STRIDE,
+    P_OUT_STRIDE
+  } product_e;
+
+  ck_state_e state_r;
+  desc_t desc_r;
+  idx_t idx_r;
+
+  // Sizes
+  logic k3_r;
+  logic direct_r;
+  logic [17:0] out_w_r;
+  logic [17:0] out_h_r;
+  logic [13:0] ib_r;
+  logic [13:0] ob_r;
+  logic [2:0] tw_log_r;
+  logic [1:0] th_log_r;
+  logic [17:0] tc_r;
+  // Tile rows past 4,096 cannot pass the size check
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [17:0] tr_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [17:0] band_in_rows_r;
+  logic [17:0] band_in_cols_r;
+  logic [17:0] in_wpr_r;
+  logic [17:0] res_wpr_r;
+  logic [17:0] out_wpr_r;
+  logic [13:0] in_planes_r;
+  logic [13:0] ro_planes_r;
+  logic [17:0] res_rows_r;
+  logic [17:0] out_rows_r;
+  logic [5:0] pair_words_r;
+  logic [17:0] dst_w_r;
+  logic [17:0] dst_h_r;
+  logic [13:0] fail_r;
+
+  // Products
+  logic [PRODUCTS-1:0][PROD_W-1:0] prod_r;
+  logic [3:0] prod_idx_r;
+  logic prod_issued_r;
+  logic mul_start;
+  logic mul_busy;
+  logic [31:0] mul_a;
+  logic [15:0] mul_b;
+  logic [PROD_W-1:0] mul_p;
+
+  // Batch rows by repeated addition
+  logic [7:0] batch_rows_r;
+  logic [8:0] batch_sum_r;
+  logic [7:0] batch_step;
+  logic [7:0] batch_max;
+
+  logic [17:0] k_size;
+  logic [17:0] w_num;
+  logic [17:0] h_num;
+  logic [17:0] h_eff;
+  logic [17:0] tile_w;
+  logic [17:0] tile_h;
+  logic [17:0] res_px;
+
+  logic [EXT_W-1:0] in_off_c;
+  logic [EXT_W-1:0] res_off_c;
+  logic [EXT_W-1:0] out_off_c;
+  logic [EXT_W-1:0] src_last_c;
+  logic [EXT_W-1:0] dst_last_c;
+  logic [EXT_W-1:0] in_off;
+  logic [EXT_W-1:0] res_off;
+  logic [EXT_W-1:0] out_off;
+  logic [EXT_W-1:0] src_last;
+  logic [EXT_W-1:0] dst_last;
+  spans_t spans;
+  spans_t spans_r;
+  logic fit_fail;
+  logic fit_fail_r;
+  logic overlap_fail;
+  logic group_fail;
+  logic group_fail_r;
+  logic pitch_fail;
+  logic pitch_fail_r;
+  inval_e first_code;
+  logic any_fail;
+
+  // Early sizes
+  assign k_size = k3_r ? 18'd3 : 18'd1;
+  assign w_num  = 18'(desc_r.in_w) + (desc_r.pad ? 18'd2 : 18'd0) - k_size;
+  assign h_num  = 18'(desc_r.in_h) + (desc_r.pad ? 18'd2 : 18'd0) - k_size;
+  assign tile_w = 18'd1 << tw_log_r;
+  assign tile_h = 18'd1 << th_log_r;
+  assign h_eff  = (desc_r.post.pool != POOL_NONE) ? {out_h_r[17:1], 1'b0} : out_h_r;
+  assign res_px = tc_r << tw_log_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      state_r <= CK_IDLE;
+      desc_r <= '0;
+      idx_r <= '0;
+      k3_r <= 1'b0;
+      direct_r <= 1'b0;
+      out_w_r <= '0;
+      out_h_r <= '0;
+      ib_r <= '0;
+      ob_r <= '0;
+      tw_log_r <= '0;
+      th_log_r <= '0;
+      tc_r <= '0;
+      tr_r <= '0;
+      band_in_rows_r <= '0;
+      band_in_cols_r <= '0;
+      in_wpr_r <= '0;
+      res_wpr_r <= '0;
+      out_wpr_r <= '0;
+      in_planes_r <= '0;
+      ro_planes_r <= '0;
+      res_rows_r <= '0;
+      out_rows_r <= '0;
+      pair_words_r <= '0;
+      dst_w_r <= '0;
+      dst_h_r <= '0;
+      fail_r <= '0;
+      prod_r <= '0;
+      prod_idx_r <= '0;
+      prod_issued_r <= 1'b0;
+      batch_rows_r <= '0;
+      batch_sum_r <= '0;
+    end else begin
+      unique case (state_r)
+        CK_IDLE: begin
+          if (i_valid) begin
+            desc_r <= i_desc;
+            idx_r <= i_desc_idx;
+            k3_r <= i_desc.mode inside {MODE_DIRECT, MODE_WINO2, MODE_WINO4, MODE_DW};
+            direct_r <= i_desc.mode inside {MODE_DIRECT, MODE_DW, MODE_CONV1, MODE_MATMUL};
+            state_r <= CK_SIZE;
+          end
+        end
+
+        // Output size and channel blocks
+        CK_SIZE: begin
+          out_w_r <= w_num[17] ? '0 : (w_num >> desc_r.stride2) + 18'd1;
+          out_h_r <= h_num[17] ? '0 : (h_num >> desc_r.stride2) + 18'd1;
+          ib_r <= 14'((18'(desc_r.in_c) + 18'd7) >> 3);
+          ob_r <= 14'((18'(desc_r.out_c) + 18'd7) >> 3);
+          tw_log_r <= direct_r ? 3'd4 : (desc_r.mode == MODE_WINO2 ? 3'd1 : 3'd2);
+          th_log_r <= direct_r ? 2'd0 : (desc_r.mode == MODE_WINO2 ? 2'd1 : 2'd2);
+          unique case (desc_r.mode)
+            MODE_CONV1, MODE_MATMUL: pair_words_r <= desc_r.fp16 ? 6'd4 : 6'd2;
+            MODE_DW: pair_words_r <= desc_r.fp16 ? 6'd5 : 6'd3;
+            default: pair_words_r <= desc_r.fp16 ? 6'd36 : 6'd18;
+          endcase
+          state_r <= CK_TILE;
+        end
+
+        // Tiles, band and region shapes; checks 1 to 9
+        CK_TILE: begin
+          tc_r <= (out_w_r + tile_w - 18'd1) >> tw_log_r;
+          tr_r <= (h_eff + tile_h - 18'd1) >> th_log_r;
+          band_in_rows_r <= (((18'(desc_r.band_rows) << th_log_r) - 18'd1) << desc_r.stride2) +
+              k_size;
+          res_rows_r <= 18'(desc_r.band_rows) << th_log_r;
+          out_rows_r <= (desc_r.post.pool != POOL_NONE) ? (18'(desc_r.band_rows) << th_log_r) >> 1 :
+              18'(desc_r.band_rows) << th_log_r;
+          in_planes_r <= desc_r.stream ? ((14'(desc_r.blocks) < ib_r) ? 14'(desc_r.blocks) : ib_r) :
+              (desc_r.mode == MODE_DW ? 14'(desc_r.blocks) : ib_r);
+          ro_planes_r <= desc_r.stream ? ob_r : 14'(desc_r.blocks);
+          dst_w_r <= (desc_r.post.pool != POOL_NONE) ? out_w_r >> 1 : out_w_r;
+          dst_h_r <= (desc_r.post.pool != POOL_NONE) ? out_h_r >> 1 : out_h_r;
+          fail_r <= '0;
+          fail_r[4'(INV_MODE)] <= desc_r.mode_bad;
+          fail_r[4'(INV_FMT_MODE)] <= (desc_r.mode == MODE_WINO4) && !desc_r.fp16;
+          fail_r[4'(INV_STRIDE_MODE)] <= desc_r.stride2 &&
+              (desc_r.mode inside {MODE_WINO2, MODE_WINO4, MODE_MATMUL});
+          fail_r[4'(INV_PAD_MODE)] <= desc_r.pad && (desc_r.mode inside {MODE_CONV1, MODE_MATMUL});
+          fail_r[4'(INV_POOL)] <= (desc_r.post.pool == pool_e'(2'd3)) ||
+              ((desc_r.post.pool != POOL_NONE) && ((out_w_r < 18'd2) || (out_h_r < 18'd2)));
+          fail_r[4'(INV_SIZE)] <= (desc_r.in_w == 0) || (desc_r.in_w > DIM_W'(DIM_MAX)) ||
+              (desc_r.in_h == 0) || (desc_r.in_h > DIM_W'(DIM_MAX)) || (out_w_r == 0) ||
+              (out_h_r == 0) || ((desc_r.mode == MODE_MATMUL) && (desc_r.in_h != DIM_W'(1)));
+          fail_r[4'(INV_CHANNELS)] <= (desc_r.in_c == 0) || (desc_r.in_c > DIM_W'(CH_MAX)) ||
+              (desc_r.out_c == 0) || (desc_r.out_c > DIM_W'(CH_MAX)) ||
+              ((desc_r.mode == MODE_DW) && (desc_r.in_c != desc_r.out_c));
+          fail_r[4'(INV_BAND)] <= (desc_r.band_rows == 0) ||
+              (desc_r.band_rows[0] && direct_r && (desc_r.post.pool != POOL_NONE));
+          fail_r[4'(INV_BLOCKS)] <= (desc_r.blocks == 0) ||
+              (!desc_r.stream && (desc_r.blocks > 8'(BLOCKS_MAX)));
+          prod_idx_r <= '0;
+          prod_issued_r <= 1'b0;
+          state_r <= CK_MUL;
+        end
+
+        // Products one after another through the serial multiplier
+        CK_MUL: begin
+          in_wpr_r <= desc_r.fp16 ? band_in_cols_r : (band_in_cols_r + 18'd1) >> 1;
+          res_wpr_r <= desc_r.fp16 ? res_px : (res_px + 18'd1) >> 1;
+          out_wpr_r <= (desc_r.post.pool != POOL_NONE) ?
+              (desc_r.fp16 ? res_px >> 1 : ((res_px >> 1) + 18'd1) >> 1) :
+              (desc_r.fp16 ? res_px : (res_px + 18'd1) >> 1);
+          band_in_cols_r <= (((tc_r << tw_log_r) - 18'd1) << desc_r.stride2) + k_size;
+          if (!prod_issued_r) begin
+            prod_issued_r <= 1'b1;
+          end else if (!mul_busy) begin
+            prod_r[prod_idx_r] <= mul_p;
+            prod_issued_r <= 1'b0;
+            prod_idx_r <= prod_idx_r + 4'd1;
+            if (prod_idx_r == 4'(PRODUCTS - 1)) begin
+              batch_rows_r <= '0;
+              batch_sum_r <= '0;
+              state_r <= CK_BATCH;
+            end
+          end
+        end
+
+        // Whole tile rows (or row pairs) per batch, without a divider
+        CK_BATCH: begin
+          if ((batch_step == 0) || (tc_r > 18'(batch_max)) ||
+              (batch_sum_r + 9'(batch_step) > 9'(batch_max))) begin
+            state_r <= CK_EXT;
+          end else begin
+            batch_sum_r  <= batch_sum_r + 9'(batch_step);
+            batch_rows_r <= batch_rows_r + 8'd1;
+          end
+        end
+
+        CK_EXT: begin
+          state_r <= CK_SPAN;
+        end
+
+        CK_SPAN: begin
+          state_r <= CK_RESULT;
+        end
+
+        CK_RESULT: begin
+          state_r <= CK_DONE;
+        end
+
+        CK_DONE: begin
+          state_r <= CK_IDLE;
+        end
+
+        default: state_r <= CK_IDLE;
+      endcase
+    end
+  end
+
+  // Operands of each product
+  always_comb begin
+    mul_a = '0;
+    mul_b = '0;
+    unique case (product_e'(prod_idx_r))
+      P_IN_PLANES: begin
+        mul_a = 32'(desc_r.in_pp);
+        mul_b = 16'(in_planes_r - 14'd1);
+      end
+      P_IN_ROWS: begin
+        mul_a = 32'(desc_r.in_rp);
+        mul_b = 16'(band_in_rows_r - 18'd1);
+      end
+      P_RES_PLANES: begin
+        mul_a = 32'(desc_r.res_pp);
+        mul_b = 16'(ro_planes_r - 14'd1);
+      end
+      P_RES_ROWS: begin
+        mul_a = 32'(desc_r.res_rp);
+        mul_b = 16'(res_rows_r - 18'd1);
+      end
+      P_OUT_PLANES: begin
+        mul_a = 32'(desc_r.out_pp);
+        mul_b = 16'(ro_planes_r - 14'd1);
+      end
+      P_OUT_ROWS: begin
+        mul_a = 32'(desc_r.out_rp);
+        mul_b = 16'(out_rows_r - 18'd1);
+      end
+      P_SRC_PLANES: begin
+        mul_a = desc_r.in_plane_pitch;
+        mul_b = 16'(ib_r - 14'd1);
+      end
+      P_SRC_ROWS: begin
+        mul_a = desc_r.in_row_pitch;
+        mul_b = 16'(desc_r.in_h - 16'd1);
+      end
+      P_DST_PLANES: begin
+        mul_a = desc_r.out_plane_pitch;
+        mul_b = 16'(ob_r - 14'd1);
+      end
+      P_DST_ROWS: begin
+        mul_a = desc_r.out_row_pitch;
+        mul_b = 16'(dst_h_r - 18'd1);
+      end
+      P_OB_WORDS: begin
+        mul_a = 32'(pair_words_r);
+        mul_b = (desc_r.mode == MODE_DW) ? 16'd1 : 16'(ib_r);
+      end
+      P_GROUP_WORDS: begin
+        mul_a = 32'(prod_r[P_OB_WORDS]);
+        mul_b = (14'(desc_r.blocks) < ob_r) ? 16'(desc_r.blocks) : 16'(ob_r);
+      end
+      P_CHUNK_WORDS: begin
+        mul_a = 32'(pair_words_r);
+        mul_b = (desc_r.mode == MODE_DW) ? 16'd1 :
+            ((14'(desc_r.blocks) < ib_r) ? 16'(desc_r.blocks) : 16'(ib_r));
+      end
+      P_IN_STRIDE: begin
+        mul_a = desc_r.in_plane_pitch;
+        mul_b = 16'(desc_r.blocks);
+      end
+      P_RES_STRIDE: begin
+        mul_a = desc_r.res_plane_pitch;
+        mul_b = 16'(desc_r.blocks);
+      end
+      default: begin
+        mul_a = desc_r.out_plane_pitch;
+        mul_b = 16'(desc_r.blocks);
+      end
+    endcase
+  end
+
+  assign mul_start = (state_r == CK_MUL) && !prod_issued_r;
+
+  pnp_seq_mul #(
+      .A_W(32),
+      .B_W(16),
+      .DIGIT_W(4)
+  ) u_mul (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(mul_start),
+      .i_a(mul_a),
+      .i_b(mul_b),
+      .o_busy(mul_busy),
+      .o_p(mul_p)
+  );
+
+  // Batch limits: 64 tiles, 16 in F(4x4), two rows a step with pooled pairs
+  assign batch_max = (desc_r.mode == MODE_WINO4) ? 8'd16 : 8'(BATCH_MAX);
+  assign batch_step = (direct_r && (desc_r.post.pool != POOL_NONE)) ? 8'(tc_r << 1) : 8'(tc_r);
+
+  // Region extents, as offsets of the last word from the base
+  assign in_off_c = EXT_W'(prod_r[P_IN_PLANES]) + EXT_W'(prod_r[P_IN_ROWS]) + EXT_W'(in_wpr_r) -
+      EXT_W'(1);
+  assign res_off_c = EXT_W'(prod_r[P_RES_PLANES]) + EXT_W'(prod_r[P_RES_ROWS]) +
+      EXT_W'(res_wpr_r) - EXT_W'(1);
+  assign out_off_c = EXT_W'(prod_r[P_OUT_PLANES]) + EXT_W'(prod_r[P_OUT_ROWS]) +
+      EXT_W'(out_wpr_r) - EXT_W'(1);
+
+  // Last bytes of the resident tensors
+  assign src_last_c = EXT_W'(desc_r.in_addr[19:0]) + EXT_W'(prod_r[P_SRC_PLANES]) +
+      EXT_W'(prod_r[P_SRC_ROWS]) + (EXT_W'(desc_r.in_w) << (desc_r.fp16 ? 4 : 3)) - EXT_W'(1);
+  assign dst_last_c = EXT_W'(desc_r.out_addr[19:0]) + EXT_W'(prod_r[P_DST_PLANES]) +
+      EXT_W'(prod_r[P_DST_ROWS]) + (EXT_W'(dst_w_r) << (desc_r.fp16 ? 4 : 3)) - EXT_W'(1);
+
+  function automatic span_t make_span(input logic used, input spad_addr_t base,
+                                      input logic [EXT_W-1:0] off);
+    span_t s;
+    logic [EXT_W-1:0] hi;
+    hi = EXT_W'(base) + off;
+    s.used = used;
+    s.lo = base;
+    s.hi = (hi >= EXT_W'(SPAD_TOP)) ? '1 : hi[SPAD_AW-1:0];
+    return s;
+  endfunction
+
+  function automatic logic runs_past(input spad_addr_t base, input logic [EXT_W-1:0] off);
+    return (EXT_W'(base) + off) >= EXT_W'(SPAD_TOP);
+  endfunction
+
+  always_comb begin
+    spans[0] = make_span(1'b1, desc_r.in_base[0], in_off);
+    spans[1] = make_span(1'b1, desc_r.in_base[1], in_off);
+    spans[2] = make_span(desc_r.post.res_en, desc_r.res_base[0], res_off);
+    spans[3] = make_span(desc_r.post.res_en, desc_r.res_base[1], res_off);
+    spans[4] = make_span(1'b1, desc_r.out_base[0], out_off);
+    spans[5] = make_span(1'b1, desc_r.out_base[1], out_off);
+    spans[6].used = desc_r.src_spad;
+    spans[6].lo = desc_r.in_addr[19:4];
+    spans[6].hi = (src_last >= EXT_W'(SPAD_TOP * 16)) ? '1 : src_last[19:4];
+    spans[7].used = desc_r.dst_spad;
+    spans[7].lo = desc_r.out_addr[19:4];
+    spans[7].hi = (dst_last >= EXT_W'(SPAD_TOP * 16)) ? '1 : dst_last[19:4];
+  end
+
+  // Extents, then spans and fits, each a stage of their own for timing
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      in_off <= '0;
+      res_off <= '0;
+      out_off <= '0;
+      src_last <= '0;
+      dst_last <= '0;
+      spans_r <= '0;
+      fit_fail_r <= 1'b0;
+      group_fail_r <= 1'b0;
+      pitch_fail_r <= 1'b0;
+    end else if (state_r == CK_EXT) begin
+      in_off   <= in_off_c;
+      res_off  <= res_off_c;
+      out_off  <= out_off_c;
+      src_last <= src_last_c;
+      dst_last <= dst_last_c;
+    end else if (state_r == CK_SPAN) begin
+      spans_r <= spans;
+      fit_fail_r <= fit_fail;
+      group_fail_r <= group_fail;
+      pitch_fail_r <= pitch_fail;
+    end
+  end
+
+  // Checks 10 to 13
+  always_comb begin
+    fit_fail = runs_past(desc_r.in_base[0], in_off) || runs_past(desc_r.in_base[1], in_off) ||
+        runs_past(desc_r.out_base[0], out_off) || runs_past(desc_r.out_base[1], out_off) ||
+        (desc_r.post.res_en &&
+         (runs_past(desc_r.res_base[0], res_off) || runs_past(desc_r.res_base[1], res_off)));
+    overlap_fail = 1'b0;
+    for (int a = 0; a < 6; a++) begin
+      for (int b = a + 1; b < SPANS; b++) begin
+        overlap_fail |= span_overlap(spans_r[a], spans_r[b]);
+      end
+    end
+    group_fail = desc_r.stream ?
+        ((prod_r[P_CHUNK_WORDS] << 5) > PROD_W'(WGT_HALF_BYTES)) :
+        ((prod_r[P_GROUP_WORDS] << 5) > PROD_W'(WGT_HALF_BYTES)) ||
+        ((32'(desc_r.blocks) * 32'(LANES)) > 32'(PAR_RECORDS));
+    pitch_fail = (18'(desc_r.in_rp) < in_wpr_r) ||
+        ((in_planes_r > 14'd1) &&
+         (PROD_W'(desc_r.in_pp) < prod_r[P_IN_ROWS] + PROD_W'(desc_r.in_rp))) ||
+        (18'(desc_r.out_rp) < out_wpr_r) ||
+        ((ro_planes_r > 14'd1) &&
+         (PROD_W'(desc_r.out_pp) < prod_r[P_OUT_ROWS] + PROD_W'(desc_r.out_rp))) ||
+        (desc_r.post.res_en && ((18'(desc_r.res_rp) < res_wpr_r) ||
+         ((ro_planes_r > 14'd1) &&
+          (PROD_W'(desc_r.res_pp) < prod_r[P_RES_ROWS] + PROD_W'(desc_r.res_rp)))));
+  end
+
+  // First failing check in number order
+  always_comb begin
+    first_code = inval_e'(8'd0);
+    any_fail   = 1'b0;
+    for (int n = int'(INV_PITCH); n >= int'(INV_MODE); n--) begin
+      logic bad;
+      unique case (n)
+        int'(INV_REGION_FIT): bad = fit_fail_r;
+        int'(INV_OVERLAP): bad = overlap_fail;
+        int'(INV_GROUP_FIT): bad = group_fail_r;
+        int'(INV_PITCH): bad = pitch_fail_r;
+        default: bad = fail_r[n];
+      endcase
+      if (bad) begin
+        first_code = inval_e'(8'(n));
+        any_fail   = 1'b1;
+      end
+    end
+  end
+
+  // Results
+  assign o_ready = (state_r == CK_IDLE);
+  assign o_done = (state_r == CK_DONE);
+  assign o_desc_idx = idx_r;
+  assign o_desc = desc_r;
+
+  logic ok_r;
+  inval_e code_r;
+  layer_cfg_t cfg_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      ok_r   <= 1'b0;
+      code_r <= inval_e'(8'd0);
+      cfg_r  <= '0;
+    end else if (state_r == CK_RESULT) begin
+      ok_r <= !any_fail;
+      code_r <= first_code;
+      cfg_r.desc_idx <= idx_r;
+      cfg_r.mode <= desc_r.mode;
+      cfg_r.fp16 <= desc_r.fp16;
+      cfg_r.stride2 <= desc_r.stride2;
+      cfg_r.pad <= desc_r.pad;
+      cfg_r.stream <= desc_r.stream;
+      cfg_r.src_spad <= desc_r.src_spad;
+      cfg_r.dst_spad <= desc_r.dst_spad;
+      cfg_r.pooled <= desc_r.post.pool != POOL_NONE;
+      cfg_r.pool_pairs <= direct_r && (desc_r.post.pool != POOL_NONE);
+      cfg_r.res_en <= desc_r.post.res_en;
+      cfg_r.band_rows <= desc_r.band_rows;
+      cfg_r.blocks <= desc_r.blocks;
+      cfg_r.out_w <= TILE_W'(out_w_r);
+      cfg_r.out_h <= TILE_W'(out_h_r);
+      cfg_r.tc <= TILE_W'(tc_r);
+      cfg_r.tr <= TILE_W'(tr_r);
+      cfg_r.ib <= BLK_W'(ib_r);
+      cfg_r.ob <= BLK_W'(ob_r);
+      cfg_r.batch_rows <= CNT_W'(batch_rows_r);
+      cfg_r.pair_words <= pair_words_r;
+      cfg_r.group_pair_words <= 16'(prod_r[P_OB_WORDS]);
+      cfg_r.in_mask_last <= (desc_r.in_c[2:0] == 3'd0) ? '1 :
+          LANES'((9'd1 << desc_r.in_c[2:0]) - 9'd1);
+      cfg_r.out_mask_last <= (desc_r.out_c[2:0] == 3'd0) ? '1 :
+          LANES'((9'd1 << desc_r.out_c[2:0]) - 9'd1);
+      cfg_r.band_in_rows <= DIM_W'(band_in_rows_r);
+      cfg_r.band_in_cols <= DIM_W'(band_in_cols_r);
+      cfg_r.in_ext <= SPAD_AW'(in_off);
+      cfg_r.res_ext <= SPAD_AW'(res_off);
+      cfg_r.out_ext <= SPAD_AW'(out_off);
+      cfg_r.group_wgt_bytes <= 32'(prod_r[P_GROUP_WORDS] << 5);
+      cfg_r.chunk_wgt_bytes <= 32'(prod_r[P_CHUNK_WORDS] << 5);
+      cfg_r.ob_wgt_bytes <= 32'(prod_r[P_OB_WORDS] << 5);
+      cfg_r.group_in_stride <= 32'(prod_r[P_IN_STRIDE]);
+      cfg_r.group_res_stride <= 32'(prod_r[P_RES_STRIDE]);
+      cfg_r.group_out_stride <= 32'(prod_r[P_OUT_STRIDE]);
+      cfg_r.chunk_in_stride <= 32'(prod_r[P_IN_STRIDE]);
+      cfg_r.spans <= spans_r;
+    end
+  end
+
+  assign o_ok   = ok_r;
+  assign o_code = code_r;
+  assign o_cfg  = cfg_r;
+
+  // Handshake and result
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> (o_ok == (o_code == 0)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && o_ready |=> !o_ready);
+
+endmodule
