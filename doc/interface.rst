@@ -491,7 +491,7 @@ P is 1 with PAD, else 0.
    * - TW x TH
      - tile: 16 x 1 in direct, depthwise, 1x1 and matrix multiply; 2 x 2 in F(2x2); 4 x 4 in F(4x4)
    * - TC, TR
-     - ceil(OUT_W/TW) tile columns, ceil(OUT_H/TH) tile rows; with pooling in a direct mode TR is rounded up to even
+     - ceil(OUT_W/TW) tile columns, ceil(OUT_H/TH) tile rows; with pooling in a direct mode TR is 2*PH, the rows that pooling windows use
    * - PW, PH
      - pooled size floor(OUT_W/2) x floor(OUT_H/2)
    * - pair bytes
