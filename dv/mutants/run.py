@@ -38,6 +38,10 @@ def main():
         lines = open(target).read().split("\n")
         number = int(row["line"]) - 1
         if number >= len(lines) or lines[number].strip() != row["old"]:
+            # The line may have moved since the draw: take its one exact match
+            found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+            number = found[0] if len(found) == 1 else len(lines)
+        if number >= len(lines):
             print(f"GONE     {row['id']} {row['file']}:{row['line']} no longer holds the drawn line", flush=True)
             broken += 1
             continue
