@@ -35,27 +35,27 @@ test that is not written yet is marked so and listed in the known issues.
      - streaming chunks: block 1's first chunk waits for WGT0, which the same batch task still holds
      - hang
      - one compute task per batch, output block and chunk, each the last use of its WGT and IN slots; the accumulator carries between them
-     - seq unit bench, streaming shapes; top-level streaming case
+     - ``seq_stream``; ``stream_chunks``, ``stream_chunks_f2``
    * - 5
      - 3x3 layers of 4,096 to 8,192 input channels need 0.75 to 2 MiB for one band, and narrow rows waste whole lines
      - layer rejected
      - word-granular pitches from the descriptor; the streaming order chunks the band's input blocks
-     - top-level 8,192-channel 3x3 and 1x1 cases
+     - ``deep_1x1_8192``, ``deep_3x3_8192``, ``deep_3x3_8192_f2``
    * - 6
      - descriptor 6's prefetch gets DECERR while descriptor 5 stores its last band; an abort-like clear drops 5's store
      - data corruption
      - older descriptors complete; the failing one and younger ones issue nothing more and drain; CONS_IDX stays at the failing one
-     - cmd unit bench; top-level fetch-error case
+     - ``cmd_errors``; ``err_fetch_next_decerr``, ``err_load_next_while_store``
    * - 7
      - reset in mid-traffic without resetting the AXI slave: old read data is taken as the next descriptor
      - data corruption
      - the AXI port is in the block's reset domain and the slave port is reset with it; abort, idle, then reset stops the block without resetting the interconnect
-     - top-level reset case; DMA bench reset in mid-traffic
+     - ``reset_mid_traffic``, ``reset_after_abort``, ``reset_after_abort_slow_writes``, ``top_reset_first_access``, ``dma_reset``
    * - 8
      - INT8 F(2x2) with pooling and 7 tiles a row: tiles (0,6) and (1,0) were paired into one word
      - data corruption
      - pooled pixels pair by tile-column parity within a row; an even last tile writes a padded word
-     - vpu unit bench (odd tile counts); top-level pooling cases
+     - ``vpu_random``; ``pool_f2_w10``, ``pool_f2_w14``, ``pool_f2_w26``, ``pool_f2_w14_bands``, ``pool_f2_w14_batches_max``
    * - 9
      - 7x7x2,048 to 512 F(2x2): parameters inside a weight half push two 1x1 blocks of 8,192 channels over
      - target miss
@@ -65,7 +65,7 @@ test that is not written yet is marked so and listed in the known issues.
      - 1x1 INT8 with 16 input channels: 192-cycle passes against a 256-cycle drain
      - throughput, no target
      - none: a wider post-processing costs 32 more 32x32 multipliers and no figure asks for it; the limit is documented
-     - not yet written (1x1 run with 16 input channels)
+     - ``measure_1x1_c16`` (array-busy figure in the README)
    * - 11
      - an FP16 layer followed by an INT8 layer: 2-stage INT8 results meet the last 4-stage FP16 results in the accumulator
      - data corruption
@@ -75,22 +75,22 @@ test that is not written yet is marked so and listed in the known issues.
      - layer B loads into a region that layer A's OUT slot will still be written to: the slot was FREE between bands, so B's region check passed once and was never repeated
      - data corruption
      - a region counts as in use until the last queued or running task of the older layer that uses it has finished; the new layer's first task waits for that
-     - seq unit bench, overlapping back-to-back layers
+     - ``seq_cross``; ``region_wait_in_on_out``, ``region_wait_in_on_out0``, ``region_wait_out_on_in`` and their F(2x2) twins
    * - 13
      - streaming order: block 1's parameters overwrite block 0's while block 0's last chunk still computes, so block 0 is requantized with block 1's records
      - data corruption
      - the parameter halves have their own slots, alternating per output block (streaming) or weight group (resident), freed after the last drain that reads them
-     - seq unit bench (slot order); top-level streaming case with two output blocks and per-channel parameters
+     - ``seq_stream``; ``stream_params_blocks``, ``stream_params_blocks_f2``
    * - 14
      - direct 3x3 with pooling and 40 or 7 tiles a row: batches of whole rows split the row pairs of pooling windows
      - data corruption
      - pooled direct batches hold complete row pairs, or segments of up to 32 columns across both rows, in pair order
-     - seq unit bench; top-level pooling cases with 5, 7 and 13 tiles a row
+     - ``seq_pool``; ``pool_direct_w560_max``, ``pool_direct_w640_avg``, ``pool_direct_tc7_batches_max``, ``pool_max_tc5``, ``pool_avg_tc7``, ``pool_max_tc13`` and their twins
    * - 15
      - descriptor 6 fails first, then older descriptor 5's write fails; only 6 is reported and 5 is taken as complete
      - data corruption
      - until the halt an older descriptor's error replaces the recorded one; the halt waits for every older response
-     - cmd unit bench (younger then older error)
+     - ``cmd_errors``; ``err_younger_then_older``, ``err_younger_read_then_older_write``
    * - 16
      - FP16 depthwise with a diagonal weight set: infinity times an off-diagonal zero is NaN and spreads to all eight channels
      - data corruption
