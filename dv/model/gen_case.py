@@ -78,6 +78,24 @@ def random_bytes(rng, count):
     return rng.integers(0, 256, size=count, dtype=np.uint8).tobytes()
 
 
+def explicit_params(records, table):
+    """Parameter records from a case's list of [bias, multiplier, shift], repeated over the channels."""
+    data = bytearray()
+    for channel in range(records):
+        bias, mult, shift = (int(value) for value in table[channel % len(table)])
+        data += np.array([bias, mult], dtype="<i4").tobytes() + bytes([shift & 0x3F]) + bytes(7)
+    return bytes(data)
+
+
+def contrast_params(peak, bias, mult, shift):
+    """Odd output blocks: the multiplier's sign flipped, the bias moved by a third of the peak, the shift 3 lower."""
+    bias = bias - peak // 3 if bias >= 0 else bias + peak // 3
+    if shift >= 3:
+        mult >>= 3
+        shift -= 3
+    return bias, -mult, shift
+
+
 class Case:
     def __init__(self, name, data):
         self.name = name
@@ -265,7 +283,8 @@ class Case:
             desc.in_row_pitch = source.out_row_pitch
             desc.in_plane_pitch = source.out_plane_pitch
             reserved.append(source.spad_tensors()["DST"])
-        self.plan_regions(desc, item, reserved)
+        pins, floor = self.region_pins(item)
+        self.plan_regions(desc, item, reserved, pins, floor)
 
         desc.irq = int(item["irq"]) if item["irq"] is not None else 0
         for field, value in item["overrides"].items():
@@ -283,6 +302,8 @@ class Case:
     def choose_params(self, desc, x, raw, item):
         rng = self.rng
         records = desc.ob * 8
+        if item.get("params"):
+            return explicit_params(records, item["params"])
         data = bytearray(random_bytes(rng, records * spec.PAR_RECORD_BYTES))
         for channel in range(records):
             data[channel * 16 + 8 : channel * 16 + 16] = bytes(8)
@@ -309,6 +330,8 @@ class Case:
                 mult, shift = int(rng.integers(1, 4)), 0
             if channel % 5 == 3:
                 mult = -mult
+            if item.get("params_by_block") and (channel // spec.LANES) % 2:
+                bias, mult, shift = contrast_params(peak, bias, mult, shift)
             record = np.array([bias, mult], dtype="<i4").tobytes() + bytes([shift]) + bytes(7)
             data[channel * 16 : channel * 16 + 16] = record
         return bytes(data)
@@ -323,7 +346,20 @@ class Case:
         return desc.spad_tensors()["DST"]
 
     # Scratchpad regions
-    def plan_regions(self, desc, item, reserved):
+    def region_pins(self, item):
+        """Regions pinned on an earlier layer's regions, and the first word free of every earlier region."""
+        pins = {}
+        for name, (number, other) in item.get("region_at", {}).items():
+            pins[name] = self.layers[int(number)][1].regions()[other][0]
+        floor = 0
+        if item.get("regions_after_layers"):
+            for _, earlier, _ in self.layers:
+                for region in earlier.regions().values():
+                    floor = max(floor, Descriptor.region_extent(region)[1] + 1)
+            floor = (floor + 15) // 16 * 16
+        return pins, floor
+
+    def plan_regions(self, desc, item, reserved, pins=None, floor=0):
         pair = desc.pair_bytes
         if item["blocks"] is not None:
             desc.blocks = int(item["blocks"])
@@ -344,13 +380,13 @@ class Case:
         for rows in candidates:
             desc.band_rows = rows
             for aligned in (True, False):
-                if self.place_regions(desc, reserved, aligned, modulo):
+                if self.place_regions(desc, reserved, aligned, modulo, pins or {}, floor):
                     return
         if item["expect_check"]:
             return
         raise CaseError("the layer's regions do not fit the scratchpad")
 
-    def place_regions(self, desc, reserved, aligned, modulo):
+    def place_regions(self, desc, reserved, aligned, modulo, pins=None, floor=0):
         shapes = {}
         for name, region in desc.regions().items():
             words = region[5]
@@ -359,13 +395,20 @@ class Case:
         if not desc.res:
             for name in ("RES0", "RES1"):
                 shapes[name] = (0, 0, 1, 1, 1)
-        cursor = 0
+        cursor = floor
         bases = {}
+        reserved = list(reserved)
+        for name, base in (pins or {}).items():
+            row_pitch, plane_pitch, planes, rows, words = shapes[name]
+            reserved.append((base, base + (planes - 1) * plane_pitch + (rows - 1) * row_pitch + words - 1))
         for name in ("IN0", "IN1", "RES0", "RES1", "OUT0", "OUT1"):
             row_pitch, plane_pitch, planes, rows, words = shapes[name]
             size = (planes - 1) * plane_pitch + (rows - 1) * row_pitch + words
             if not desc.res and name.startswith("RES"):
                 bases[name] = 0
+                continue
+            if name in (pins or {}):
+                bases[name] = pins[name]
                 continue
             while True:
                 last = cursor + size - 1
@@ -471,6 +514,10 @@ class Driver:
 
     def reset(self, cycles):
         self.emit(f"reset {cycles}")
+        self.block.reset()
+
+    def reset_dut_only(self, cycles):
+        self.emit(f"reset_dut_only {cycles}")
         self.block.reset()
 
     def mark(self):
@@ -777,6 +824,12 @@ class Generator:
                     8,
                 )
             )
+            if "rows" in injection:
+                # Only output rows [first, last) of a one-block output are hit
+                first, last = (int(value) for value in injection["rows"])
+                if desc.ob != 1:
+                    raise CaseError("an injection on output rows needs one output block")
+                rows = rows[first:last]
             lo = min(addr for addr, _ in rows)
             hi = max(addr + count for addr, count in rows)
         else:
@@ -832,6 +885,30 @@ class Generator:
         driver.idle(int(self.data.get("reset_after", 3000)))
         driver.comment("reset in mid-traffic, the memory model alongside; an access in the first cycle after it")
         driver.reset(int(self.data.get("reset_cycles", 4)))
+        driver.read(spec.ID)
+        for addr in (spec.CTRL, spec.STATUS, spec.CONS_IDX, spec.PROD_IDX, spec.IRQ_STATUS, spec.ERR_CODE):
+            driver.read(addr)
+        driver.comment("run the layer again from a fresh ring")
+        self.program(driver)
+        driver.mark()
+        self.queue(driver, queued)
+        self.finish_done(driver, descs)
+        self.closing(driver)
+
+    def flow_abort_reset(self, driver, descs, queued):
+        self.header(driver)
+        self.program(driver)
+        self.queue(driver, queued)
+        driver.idle(int(self.data.get("abort_after", 3000)))
+        driver.comment("abort in mid-layer and wait until it has finished")
+        driver.write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ABORT)
+        driver.wait_irq("done", self.case.budget(descs))
+        driver.read(spec.IRQ_STATUS)
+        driver.read(spec.CONS_IDX)
+        driver.wait_idle(20000)
+        driver.read(spec.STATUS)
+        driver.comment("reset the block alone, since nothing is outstanding; an access in the first cycle after it")
+        driver.reset_dut_only(int(self.data.get("reset_cycles", 4)))
         driver.read(spec.ID)
         for addr in (spec.CTRL, spec.STATUS, spec.CONS_IDX, spec.PROD_IDX, spec.IRQ_STATUS, spec.ERR_CODE):
             driver.read(addr)

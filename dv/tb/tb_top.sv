@@ -13,9 +13,10 @@ module tb_top;
   localparam byte NEWLINE = 8'd10;
   localparam byte RETURN = 8'd13;
 
-  // Clock, reset and cycle count
+  // Clock, resets and cycle count
   logic clk;
   logic rst_n;
+  logic mem_rst_n;
   longint cycle;
   longint max_cycles;
 
@@ -71,6 +72,11 @@ module tb_top;
   // Interrupts
   logic irq_done;
   logic irq_error;
+
+  // MAC array activity
+  longint mac_first;
+  longint mac_last;
+  longint mac_busy_cycles;
 
   // Results
   int unsigned errors;
@@ -139,7 +145,7 @@ module tb_top;
       .IDW(AXI_IDW)
   ) u_mem (
       .i_clk    (clk),
-      .i_rst_n  (rst_n),
+      .i_rst_n  (mem_rst_n),
       .i_awid   (axi_awid),
       .i_awaddr (axi_awaddr),
       .i_awlen  (axi_awlen),
@@ -277,6 +283,25 @@ module tb_top;
     end
   end
 
+  // Record the first and last cycle of a non-idle array step
+  always @(posedge clk) begin
+    if (rst_n && u_dut.mac_busy === 1'b1) begin
+      if (mac_busy_cycles == 0) mac_first <= cycle;
+      mac_last <= cycle;
+      mac_busy_cycles <= mac_busy_cycles + 1;
+    end
+  end
+
+  // Print the array's busy share from the first to the last tile
+  function automatic void report_mac_busy();
+    longint span;
+    real percent;
+    span = (mac_busy_cycles == 0) ? 0 : mac_last - mac_first + 1;
+    percent = (span == 0) ? 0.0 : 100.0 * real'(mac_busy_cycles) / real'(span);
+    $display("MAC busy: %0d of %0d cycles from first to last tile (%0.2f%%)", mac_busy_cycles,
+             span, percent);
+  endfunction
+
   // Report one failed check
   function automatic void fail(int line_no, string what, longint unsigned addr,
                                longint unsigned expected, longint unsigned seen);
@@ -408,7 +433,8 @@ module tb_top;
     end
     // Print reads that check nothing, for the measurement cases
     if (mask == '0 && !expect_err) begin
-      $display("[%0d] line %0d: register 0x%03h reads 0x%08h (%0d)", cycle, line_no, addr, data, data);
+      $display("[%0d] line %0d: register 0x%03h reads 0x%08h (%0d)", cycle, line_no, addr, data,
+               data);
     end
     if (u_apb.last_wait != 0)
       fail(line_no, "wait states of a read", longint'(addr), 0, longint'(u_apb.last_wait));
@@ -448,6 +474,23 @@ module tb_top;
   endtask
 
   task automatic reset_cmd(int unsigned cycles);
+    rst_n = 1'b0;
+    mem_rst_n = 1'b0;
+    u_apb.probe_reset(cycles);
+    rst_n = 1'b1;
+    mem_rst_n = 1'b1;
+  endtask
+
+  // Reset the block alone. The memory model keeps running, so nothing may be outstanding.
+  task automatic reset_dut_only_cmd(int line_no, int unsigned cycles);
+    if (u_check.rd_count_r != 0 || u_check.wr_count_r != 0 || u_check.aw_len_q.size() != 0) begin
+      fail_text(line_no, $sformatf(
+                "%0d read, %0d write and %0d write data bursts outstanding at a block-only reset",
+                u_check.rd_count_r,
+                u_check.wr_count_r,
+                u_check.aw_len_q.size()
+                ));
+    end
     rst_n = 1'b0;
     u_apb.probe_reset(cycles);
     rst_n = 1'b1;
@@ -542,7 +585,7 @@ module tb_top;
       ok  = 1'b1;
       arg = '{default: 0};
       case (cmd)
-        "axi_cfg", "idle", "reset", "inject_count", "wait_irq", "expect_irq": begin
+        "axi_cfg", "idle", "reset", "reset_dut_only", "inject_count", "wait_irq", "expect_irq": begin
           for (int i = 1; i < words.size() && i <= 5; i++) begin
             if (words[i] != "rd" && words[i] != "wr" && words[i] != "slverr" &&
                 words[i] != "decerr" && words[i] != "done" && words[i] != "error") begin
@@ -652,6 +695,11 @@ module tb_top;
             fail_text(line_no, "reset takes cycles, at least 1");
           else reset_cmd(int'(arg[0]));
         end
+        "reset_dut_only": begin
+          if (words.size() != 2 || arg[0] == 0)
+            fail_text(line_no, "reset_dut_only takes cycles, at least 1");
+          else reset_dut_only_cmd(line_no, int'(arg[0]));
+        end
         "mark_writes": u_mem.clear_write_counts();
         "check": check_memory(line_no);
         "end": script_ended = 1'b1;
@@ -666,6 +714,9 @@ module tb_top;
   initial begin
     errors = 0;
     cycle = 0;
+    mac_busy_cycles = 0;
+    mac_first = 0;
+    mac_last = 0;
     script_ended = 1'b0;
     max_cycles = MAX_CYCLES_DEFAULT;
     void'($value$plusargs("max_cycles=%d", max_cycles));
@@ -674,6 +725,7 @@ module tb_top;
     $display("ownership monitor bound, %0s", own_mon_enable ? "enabled" : "disabled");
 `endif
     rst_n = 1'b0;
+    mem_rst_n = 1'b0;
     if (!$value$plusargs("case=%s", case_dir)) begin
       fail_text(0, "no +case=<folder> given");
     end else begin
@@ -683,9 +735,11 @@ module tb_top;
       repeat (RESET_CYCLES) @(posedge clk);
       #(DRIVE_DELAY);
       rst_n = 1'b1;
+      mem_rst_n = 1'b1;
       run_script({case_dir, "/script.txt"});
     end
     idle(4);
+    report_mac_busy();
     $display("AXI bursts seen: %0d reads, %0d writes", u_mem.bursts_seen(1'b0), u_mem.bursts_seen(
              1'b1));
     if (u_mem.load_errors != 0)

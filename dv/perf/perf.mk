@@ -1,0 +1,54 @@
+# Throughput measurement
+
+PERF_DIR := $(BUILD)/perf
+PERF_DIRECT := measure_56x56_direct
+PERF_F2 := measure_56x56_direct_f2
+
+# Targets of the requirements, never eased from results
+PERF_BUSY_MIN := 85
+PERF_RATIO_MAX := 0.5
+
+.PHONY: perf
+
+perf:
+	@mkdir -p $(PERF_DIR)
+	@echo "perf: generating $(PERF_DIRECT) and $(PERF_F2) into $(PERF_DIR)/cases"
+	$(PYTHON) dv/model/gen_case.py --out $(PERF_DIR)/cases dv/tests/cases/$(PERF_DIRECT).json
+	@printf '%s | dv/tb/tb_top.f | tb_top | pnp_top | 1 | +case=$(PERF_DIR)/cases/%s\n' \
+		$(PERF_DIRECT) $(PERF_DIRECT) $(PERF_F2) $(PERF_F2) > $(PERF_DIR)/perf.list
+	@echo "perf: running both cases with seed 1"
+	SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/run_tests.py --lists $(PERF_DIR)/perf.list --known /dev/null \
+		--out $(PERF_DIR)/test
+	@echo "perf: reading the figures from $(PERF_DIR)/test"
+	@awk -v busy_min=$(PERF_BUSY_MIN) -v ratio_max=$(PERF_RATIO_MAX) ' \
+	  FNR == 1 { n++; name[n] = FILENAME; sub(/.*\//, "", name[n]); sub(/\.s1\.log$$/, "", name[n]) } \
+	  / register 0x050 reads / { cycle_lo[n] = substr($$NF, 2, length($$NF) - 2) } \
+	  / register 0x054 reads / { cycle_hi[n] = substr($$NF, 2, length($$NF) - 2) } \
+	  / register 0x058 reads / { count_lo[n] = substr($$NF, 2, length($$NF) - 2) } \
+	  / register 0x05c reads / { count_hi[n] = substr($$NF, 2, length($$NF) - 2) } \
+	  /^MAC busy: / { busy[n] = $$3; span[n] = $$5 } \
+	  /^TEST PASSED/ { passed[n] = 1 } \
+	  END { \
+	    bad = 0; \
+	    if (n != 2) { print "perf: FAILED: expected two logs, read " n; exit 1 } \
+	    for (i = 1; i <= 2; i++) { \
+	      if (!(i in passed)) { print "perf: FAILED: " name[i] " did not pass"; bad = 1 } \
+	      if (!(i in cycle_lo) || !(i in cycle_hi)) { print "perf: FAILED: " name[i] " has no CYCLE reads"; bad = 1 } \
+	      if (!(i in count_lo) || !(i in count_hi)) { print "perf: FAILED: " name[i] " has no MAC_BUSY reads"; bad = 1 } \
+	      if (!(i in busy) || span[i] + 0 == 0) { print "perf: FAILED: " name[i] " has no MAC busy line"; bad = 1 } \
+	    } \
+	    if (bad) exit 1; \
+	    printf "%-26s %10s %10s %10s %11s\n", "case", "cycles", "MAC_BUSY", "span", "busy share"; \
+	    for (i = 1; i <= 2; i++) { \
+	      cycles[i] = cycle_hi[i] * 4294967296 + cycle_lo[i]; \
+	      share[i] = 100 * busy[i] / span[i]; \
+	      printf "%-26s %10d %10d %10d %10.2f%%\n", name[i], cycles[i], count_hi[i] * 4294967296 + count_lo[i], span[i], share[i]; \
+	    } \
+	    ratio = cycles[2] / cycles[1]; \
+	    printf "F(2x2) busy share %.2f%%, target at least %d%%\n", share[2], busy_min; \
+	    printf "F(2x2) to direct cycles %.3f, target at most %.1f\n", ratio, ratio_max; \
+	    if (share[2] < busy_min) { print "perf: FAILED: busy share below target"; bad = 1 } \
+	    if (ratio > ratio_max) { print "perf: FAILED: cycle ratio above target"; bad = 1 } \
+	    if (bad) exit 1; \
+	    print "perf: both targets met" \
+	  }' $(PERF_DIR)/test/$(PERF_DIRECT).s1.log $(PERF_DIR)/test/$(PERF_F2).s1.log
