@@ -174,7 +174,7 @@ module pnp_seq_comp
 
   // Pass start: shadow set loaded, buffer drained, job queued
   assign s_go = (s_state_r == S_WAIT) && i_kset_full && !kset_stale_r && !s_fmt_hold &&
-      (!s_acc_start || job_sent_r);
+      (!s_acc_start || job_sent_r || job_fire);
   assign s_pad_needed = !s_acc_start && (st.tiles < CNT_W'(ACC_RMW_LAT));
   assign s_last_tile = (s_tile_r + CNT_W'(1) == st.tiles);
   assign task_done = step_fire && (s_state_r == S_STEP) && s_last_tile && s_last_pass;
@@ -380,6 +380,15 @@ module pnp_seq_comp
                 tbuf_valid_r[sp_r] <= 1'b0;
                 sp_r <= !sp_r;
                 s_state_r <= S_IDLE;
+
+                // Take the next started task at once to save a cycle per task
+                if (tbuf_valid_r[!sp_r]) begin
+                  s_state_r <= S_WAIT;
+                  s_ib_r <= '0;
+                  s_sub_r <= '0;
+                  s_plane_r <= tbuf_r[!sp_r].in_plane;
+                  job_sent_r <= 1'b0;
+                end
               end else begin
                 if (!s_chain) s_state_r <= S_WAIT;
                 s_sub_r <= s_next_sub;

@@ -33,6 +33,8 @@ module pnp_seq_tiler
   typedef enum logic [3:0] {
     T_IDLE,
     T_GROUP,
+    T_LSTART,
+    T_LGROUP,
     T_WGT,
     T_PAR,
     T_BAND,
@@ -92,6 +94,11 @@ module pnp_seq_tiler
   addr_t ob_in_addr_r;
   logic par_half_r;
 
+  // Band whose loads go out: the task band, or in the resident order the one after it
+  logic ld_next_r;
+  logic ld_prime_r;
+  blk_t ld_nob_r;
+
   // Chunk (streaming order)
   blk_t ib0_r;
   blk_t nib_r;
@@ -126,6 +133,20 @@ module pnp_seq_tiler
   tile_t store_h;
   tile_t store_w;
   logic [DIM_W-1:0] store_rows;
+  logic ld_new_group;
+  logic ld_group_start;
+  logic ld_more;
+  tile_t ld_tr0;
+  tile_t ld_ntr;
+  tile_t ld_row0;
+  logic ld_half;
+  logic ld_grp_half;
+  blk_t ld_ob0;
+  blk_t ld_nob;
+  addr_t ld_wgt_addr;
+  addr_t ld_par_addr;
+  addr_t ld_in_addr;
+  addr_t ld_res_addr;
 
   assign is_dw = (cfg_r.mode == MODE_DW);
   assign k3 = cfg_r.mode inside {MODE_DIRECT, MODE_WINO2, MODE_WINO4, MODE_DW};
@@ -171,6 +192,28 @@ module pnp_seq_tiler
   assign store_rows = (DIM_W'(store_h - store_row0) < store_rows_full) ?
       DIM_W'(store_h - store_row0) : store_rows_full;
 
+  // Load one band ahead of the tasks, so that a band's input arrives while the
+  // band before it computes. The load of band b + 1 is emitted after the tasks of
+  // band b - 1, the last users of its slot, which keeps the queues free of deadlock.
+  assign ld_new_group = ld_next_r && last_band;
+  assign ld_group_start = ld_next_r ? last_band : band_first_r;
+  assign ld_more = !ld_next_r || !(last_band && last_group);
+  assign ld_tr0 = (ld_next_r && !last_band) ? band_tr0_r + band_ntr_r :
+      (ld_next_r ? '0 : band_tr0_r);
+  assign ld_ntr = !ld_next_r ? band_ntr_r : (((cfg_r.tr - ld_tr0) < TILE_W'(cfg_r.band_rows)) ?
+      (cfg_r.tr - ld_tr0) : TILE_W'(cfg_r.band_rows));
+  assign ld_row0 = ld_tr0 << th_log;
+  assign ld_half = band_half_r ^ ld_next_r;
+  assign ld_grp_half = grp_half_r ^ ld_new_group;
+  assign ld_ob0 = ld_new_group ? ob0_r + nob_r : ob0_r;
+  assign ld_nob = !ld_new_group ? nob_r : (((cfg_r.ob - ld_ob0) < BLK_W'(cfg_r.blocks)) ?
+      (cfg_r.ob - ld_ob0) : BLK_W'(cfg_r.blocks));
+  assign ld_wgt_addr = grp_wgt_addr_r + (ld_new_group ? addr_t'(cfg_r.group_wgt_bytes) : '0);
+  assign ld_par_addr = grp_par_addr_r +
+      (ld_new_group ? addr_t'(cfg_r.blocks) * addr_t'(LANES * 16) : '0);
+  assign ld_in_addr = grp_in_addr_r + (ld_new_group ? addr_t'(cfg_r.group_in_stride) : '0);
+  assign ld_res_addr = grp_res_addr_r + (ld_new_group ? addr_t'(cfg_r.group_res_stride) : '0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       state_r <= T_IDLE;
@@ -212,6 +255,9 @@ module pnp_seq_tiler
       chunk_first_r <= 1'b0;
       chunk_wgt_addr_r <= '0;
       chunk_in_addr_r <= '0;
+      ld_next_r <= 1'b0;
+      ld_prime_r <= 1'b0;
+      ld_nob_r <= '0;
     end else begin
       unique case (state_r)
         T_IDLE: begin
@@ -230,6 +276,8 @@ module pnp_seq_tiler
             band_half_r <= 1'b0;
             par_half_r <= 1'b0;
             chunk_half_r <= 1'b0;
+            ld_next_r <= 1'b0;
+            ld_prime_r <= 1'b1;
             state_r <= i_cfg.stream ? T_BAND : T_GROUP;
           end
         end
@@ -237,9 +285,23 @@ module pnp_seq_tiler
         // Start a weight group
         T_GROUP: begin
           nob_r <= nob_next;
-          grp_words_r <= 14'(nob_next * 16'(cfg_r.group_pair_words));
           band_tr0_r <= '0;
           band_first_r <= 1'b1;
+          state_r <= T_BAND;
+        end
+
+        // Resident loads: the first band and the one after it, then one band ahead
+        T_LSTART: begin
+          ld_nob_r <= ld_nob;
+          if (!ld_more) begin
+            state_r <= T_BATCH;
+          end else begin
+            state_r <= ld_group_start ? T_LGROUP : T_IN;
+          end
+        end
+
+        T_LGROUP: begin
+          grp_words_r <= 14'(ld_nob_r * 16'(cfg_r.group_pair_words));
           state_r <= T_WGT;
         end
 
@@ -248,7 +310,7 @@ module pnp_seq_tiler
         end
 
         T_PAR: begin
-          if (i_load_ready) state_r <= T_BAND;
+          if (i_load_ready) state_r <= T_IN;
         end
 
         // Start a band
@@ -258,15 +320,36 @@ module pnp_seq_tiler
           bt_tr_r <= '0;
           bt_tc_r <= '0;
           bt_first_r <= 1'b1;
-          state_r <= cfg_r.stream ? (cfg_r.res_en ? T_RES : T_BATCH) : T_IN;
+          if (cfg_r.stream) begin
+            state_r <= cfg_r.res_en ? T_RES : T_BATCH;
+          end else begin
+            ld_next_r <= !ld_prime_r;
+            state_r   <= T_LSTART;
+          end
         end
 
         T_IN: begin
-          if (i_load_ready) state_r <= cfg_r.res_en ? T_RES : T_BATCH;
+          if (i_load_ready) begin
+            if (cfg_r.res_en) begin
+              state_r <= T_RES;
+            end else begin
+              ld_prime_r <= 1'b0;
+              ld_next_r <= 1'b1;
+              state_r <= ld_prime_r ? T_LSTART : T_BATCH;
+            end
+          end
         end
 
         T_RES: begin
-          if (i_load_ready) state_r <= T_BATCH;
+          if (i_load_ready) begin
+            if (cfg_r.stream) begin
+              state_r <= T_BATCH;
+            end else begin
+              ld_prime_r <= 1'b0;
+              ld_next_r <= 1'b1;
+              state_r <= ld_prime_r ? T_LSTART : T_BATCH;
+            end
+          end
         end
 
         // Shape the next batch
@@ -412,7 +495,7 @@ module pnp_seq_tiler
   logic [DIM_W-1:0] batch_in_rows;
   logic [DIM_W-1:0] band_in_rows;
 
-  assign band_in_rows  = ((DIM_W'(band_ntr_r << th_log) - DIM_W'(1)) << cfg_r.stride2) + k_size;
+  assign band_in_rows  = ((DIM_W'(ld_ntr << th_log) - DIM_W'(1)) << cfg_r.stride2) + k_size;
   assign batch_in_rows = ((DIM_W'(bt_nrows_r) << th_log) - DIM_W'(1) << cfg_r.stride2) + k_size;
 
   always_comb begin
@@ -423,33 +506,32 @@ module pnp_seq_tiler
     unique case (state_r)
       T_WGT, T_SWGT: begin
         load.kind = TASK_LOAD_WGT;
-        load.slot = ((state_r == T_WGT) ? grp_half_r : chunk_half_r) ? SLOT_WGT1 : SLOT_WGT0;
-        load.ext_addr = (state_r == T_WGT) ? grp_wgt_addr_r : chunk_wgt_addr_r;
+        load.slot = ((state_r == T_WGT) ? ld_grp_half : chunk_half_r) ? SLOT_WGT1 : SLOT_WGT0;
+        load.ext_addr = (state_r == T_WGT) ? ld_wgt_addr : chunk_wgt_addr_r;
         load.lin_words = (state_r == T_WGT) ? grp_words_r : 14'(nib_r * BLK_W'(cfg_r.pair_words));
-        load.lin_dst = {((state_r == T_WGT) ? grp_half_r : chunk_half_r), (WBUF_AW - 1)'(0)};
+        load.lin_dst = {((state_r == T_WGT) ? ld_grp_half : chunk_half_r), (WBUF_AW - 1)'(0)};
       end
       T_PAR, T_SPAR: begin
         load.kind = TASK_LOAD_PAR;
-        load.slot = ((state_r == T_PAR) ? grp_half_r : par_half_r) ? SLOT_PAR1 : SLOT_PAR0;
-        load.ext_addr = (state_r == T_PAR) ? grp_par_addr_r :
-            desc_r.par_addr + (addr_t'(ob_r) << 7);
-        load.lin_words = (state_r == T_PAR) ? 14'(nob_r * BLK_W'(PAR_WORDS)) : 14'(PAR_WORDS);
-        load.lin_dst = WBUF_AW'({((state_r == T_PAR) ? grp_half_r : par_half_r), 7'd0});
+        load.slot = ((state_r == T_PAR) ? ld_grp_half : par_half_r) ? SLOT_PAR1 : SLOT_PAR0;
+        load.ext_addr = (state_r == T_PAR) ? ld_par_addr : desc_r.par_addr + (addr_t'(ob_r) << 7);
+        load.lin_words = (state_r == T_PAR) ? 14'(ld_nob_r * BLK_W'(PAR_WORDS)) : 14'(PAR_WORDS);
+        load.lin_dst = WBUF_AW'({((state_r == T_PAR) ? ld_grp_half : par_half_r), 7'd0});
       end
       T_RES: begin
         load.kind = TASK_LOAD_ACT;
-        load.slot = band_half_r ? SLOT_RES1 : SLOT_RES0;
-        load.ext_addr = cfg_r.stream ? desc_r.res_addr : grp_res_addr_r;
+        load.slot = ld_half ? SLOT_RES1 : SLOT_RES0;
+        load.ext_addr = cfg_r.stream ? desc_r.res_addr : ld_res_addr;
         load.ext_row_pitch = desc_r.res_row_pitch;
         load.ext_plane_pitch = desc_r.res_plane_pitch;
-        load.y0 = (DIM_W + 1)'(band_row0);
+        load.y0 = (DIM_W + 1)'(ld_row0);
         load.img_w = DIM_W'(cfg_r.out_w);
         load.img_h = DIM_W'(cfg_r.out_h);
         load.cols = DIM_W'(cfg_r.tc << tw_log);
-        load.rows = DIM_W'(band_ntr_r << th_log);
-        load.planes = 11'(cfg_r.stream ? cfg_r.ob : nob_r);
+        load.rows = DIM_W'(ld_ntr << th_log);
+        load.planes = 11'(cfg_r.stream ? cfg_r.ob : ld_nob_r);
         load.pad_value = {2{desc_r.post.zp_res}};
-        load.sp.base = desc_r.res_base[band_half_r];
+        load.sp.base = desc_r.res_base[ld_half];
         load.sp.row_pitch = desc_r.res_rp;
         load.sp.plane_pitch = desc_r.res_pp;
       end
@@ -473,12 +555,12 @@ module pnp_seq_tiler
           load.planes = 11'(nib_r);
           load.sp.base = desc_r.in_base[chunk_half_r];
         end else begin
-          load.slot = band_half_r ? SLOT_IN1 : SLOT_IN0;
-          load.ext_addr = is_dw ? grp_in_addr_r : desc_r.in_addr;
-          load.y0 = ((DIM_W + 1)'(band_row0) << cfg_r.stride2) - (cfg_r.pad ? 1 : 0);
+          load.slot = ld_half ? SLOT_IN1 : SLOT_IN0;
+          load.ext_addr = is_dw ? ld_in_addr : desc_r.in_addr;
+          load.y0 = ((DIM_W + 1)'(ld_row0) << cfg_r.stride2) - (cfg_r.pad ? 1 : 0);
           load.rows = band_in_rows;
-          load.planes = 11'(is_dw ? nob_r : cfg_r.ib);
-          load.sp.base = desc_r.in_base[band_half_r];
+          load.planes = 11'(is_dw ? ld_nob_r : cfg_r.ib);
+          load.sp.base = desc_r.in_base[ld_half];
         end
       end
     endcase
