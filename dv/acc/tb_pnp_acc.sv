@@ -51,6 +51,9 @@ module tb_pnp_acc;
   longint job_start_cycle = 0;
   longint job_cycles = 0;
   bit traffic_on = 1'b0;
+  bit present_next = 1'b0;
+  step_t last_taken;
+  bit have_taken = 1'b0;
   logic [1:0] buf_free;
 
   // Reference state
@@ -299,15 +302,24 @@ module tb_pnp_acc;
     p_data  = '0;
     forever begin
       @(posedge clk);
-      if (traffic_on && step_q.size() > 0 && $urandom_range(99) >= gap_pct) begin
+      if (traffic_on && step_q.size() > 0 && (present_next || $urandom_range(99) >= gap_pct)) begin
         p_valid <= 1'b1;
         p_step  <= step_q[0].step;
         p_data  <= step_q[0].data;
+        present_next = 1'b0;
         void'(step_q.pop_front());
       end else begin
         p_valid <= 1'b0;
         p_step  <= random_step();
       end
+    end
+  end
+
+  // Note the last step taken outside reset, which the update pipeline still holds after one
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && p_valid) begin
+      last_taken = p_step;
+      have_taken = 1'b1;
     end
   end
 
@@ -389,6 +401,30 @@ module tb_pnp_acc;
       expect_q = {};
       expect_drained_q = {};
       buf_free = 2'b11;
+
+      // Aim the first step after the reset at the row of the last step taken before it.
+      // It writes a row that no accumulation drains before writing it again.
+      if ($test$plusargs("reset_hit")) begin
+        step_t  s;
+        psums_t d;
+        if (!have_taken) begin
+          $display("TEST FAILED: no step was taken before the reset");
+          errors++;
+        end
+        s = random_step();
+        s.idle = 1'b0;
+        s.buffer = last_taken.buffer;
+        s.row = last_taken.row;
+        s.add = 1'b0;
+        s.acc_last = 1'b0;
+        for (int g = 0; g < GROUPS; g++) begin
+          for (int l = 0; l < LANES; l++) d[g][l] = psum_t'($urandom);
+        end
+        send_step(s, d);
+        last_touch[s.buffer][s.row] = steps_queued;
+        present_next = 1'b1;
+        $display("first step after the reset writes buffer %0d row %0d", s.buffer, s.row);
+      end
 
       // Offer a step in the first cycle after the reset ends
       traffic_on = 1'b1;

@@ -58,6 +58,7 @@ module tb_pnp_itx;
   logic retire_expected[$];
   step_t pending[$];
   int valid_pct;
+  bit four_state;
   bit have_previous;
   step_t previous;
 
@@ -230,13 +231,14 @@ module tb_pnp_itx;
   endtask
 
   task automatic check_outputs();
+    if (rst_n === 1'b1) check_known();
     reads_granted += $countones(sp_valid & sp_gnt);
     if (retire_valid) begin
       retired++;
       if (retire_expected.size() == 0) begin
         errors++;
         $display("cycle %0d: retire without a step", cycle);
-      end else if (retire_expected.pop_front() != retire_task_last) begin
+      end else if (retire_expected.pop_front() !== retire_task_last) begin
         errors++;
         $display("cycle %0d: retire task_last mismatch", cycle);
       end
@@ -251,7 +253,7 @@ module tb_pnp_itx;
     begin
       expect_t head;
       head = expected.pop_front();
-      if (v_step != head.step) begin
+      if (v_step !== head.step) begin
         errors++;
         $display("cycle %0d: step out of order", cycle);
       end else if (!head.step.idle) begin
@@ -270,6 +272,23 @@ module tb_pnp_itx;
         end
         checked++;
       end
+    end
+  endtask
+
+  // Flag an unknown output outside reset. A four-state run reaches this with every
+  // register that reset leaves alone starting at X.
+  task automatic check_known();
+    bit known;
+    known = !$isunknown({step_ready, sp_valid, v_valid, retire_valid, idle});
+    for (int j = 0; j < ITX_PORTS; j++) begin
+      if (sp_valid[j] === 1'b1 && $isunknown(sp_addr[j])) known = 1'b0;
+    end
+    if (v_valid === 1'b1 && $isunknown(v_step)) known = 1'b0;
+    if (v_valid === 1'b1 && v_step.idle === 1'b0 && $isunknown(v_data)) known = 1'b0;
+    if (retire_valid === 1'b1 && $isunknown(retire_task_last)) known = 1'b0;
+    if (!known) begin
+      errors++;
+      if (errors < 20) $display("cycle %0d: unknown value on an output", cycle);
     end
   endtask
 
@@ -577,6 +596,7 @@ module tb_pnp_itx;
     if (!$value$plusargs("tasks=%d", tasks)) tasks = 60;
     if (!$value$plusargs("grant_pct=%d", grant_pct)) grant_pct = 80;
     if (!$value$plusargs("valid_pct=%d", valid_pct)) valid_pct = 85;
+    four_state = $test$plusargs("four_state");
     reads_exact = (test == "rate");
     lanes_n = LANES;
     groups_n = GROUPS;
@@ -592,9 +612,23 @@ module tb_pnp_itx;
     reads_least = 0;
     have_previous = 1'b0;
     step = '0;
+
+    // Confirm that the run is four-state: the window register starts at X
+    #1;
+    if (four_state) begin
+`ifdef VERILATOR
+      $display("note: Verilator runs in two states, so +four_state checks only known outputs");
+`else
+      if (!$isunknown(v_step)) begin
+        $display("TEST FAILED: +four_state given, but the design did not start at X");
+        $finish;
+      end
+`endif
+    end
     fill_memory();
     apply_reset();
-    $display("test %s started: grant %0d%%, valid %0d%%", test, grant_pct, valid_pct);
+    $display("test %s started: grant %0d%%, valid %0d%%, %s", test, grant_pct, valid_pct,
+             four_state ? "four-state" : "two-state");
     if (test == "random") begin
       run_random(tasks);
     end else if (test == "rate") begin

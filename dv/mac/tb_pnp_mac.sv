@@ -43,6 +43,9 @@ module tb_pnp_mac;
   int swaps_seen;
   int busy_cycles;
   int work_steps;
+  string gap_step;
+  step_t last_step;
+  vin_t last_data;
   expect_t expected[$];
   wset_t model_shadow[GROUPS];
   wset_t model_active[GROUPS];
@@ -109,12 +112,29 @@ module tb_pnp_mac;
     return wreg_t'($urandom);
   endfunction
 
-  // Drive nothing in the coming cycle
+  // Draw every bit of a step
+  function automatic step_t random_step();
+    logic [$bits(step_t)-1:0] raw;
+    for (int i = 0; i < $bits(step_t); i += 32) raw[i+:32] = $urandom;
+    return step_t'(raw);
+  endfunction
+
+  // Drive nothing in the coming cycle. The step lines between steps are quiet (swap
+  // low), held at the last step as the input transform's output register holds them,
+  // or random.
   task automatic quiet_inputs();
     v_valid = 1'b0;
-    v_step = step_t'($urandom);
-    v_step.swap = 1'b0;
-    v_data = vin_t'({GROUPS * LANES{$urandom}});
+    if (gap_step == "held") begin
+      v_step = last_step;
+      v_data = last_data;
+    end else if (gap_step == "random") begin
+      v_step = random_step();
+      v_data = vin_t'({GROUPS * LANES{$urandom}});
+    end else begin
+      v_step = step_t'($urandom);
+      v_step.swap = 1'b0;
+      v_data = vin_t'({GROUPS * LANES{$urandom}});
+    end
     wset_valid = 1'b0;
     wset_group = 4'($urandom);
     wset_all = 1'($urandom_range(1, 0));
@@ -211,6 +231,8 @@ module tb_pnp_mac;
       swap_due.push_back(cycle + 1);
     end
     if (v_valid) begin
+      last_step  = v_step;
+      last_data  = v_data;
       entry.due  = cycle + MAC_LAT;
       entry.step = v_step;
       for (int g = 0; g < groups_n; g++) begin
@@ -520,6 +542,13 @@ module tb_pnp_mac;
     if (!$value$plusargs("test=%s", test)) test = "random";
     if (!$value$plusargs("steps=%d", steps)) steps = 3000;
     if (!$value$plusargs("layers=%d", layers)) layers = 12;
+    if (!$value$plusargs("gap_step=%s", gap_step)) gap_step = "quiet";
+    if (gap_step != "quiet" && gap_step != "held" && gap_step != "random") begin
+      $display("TEST FAILED: unknown gap_step %s", gap_step);
+      $finish;
+    end
+    last_step = '0;
+    last_data = '0;
     lanes_n = LANES;
     groups_n = GROUPS;
     kernel_n = 3;
@@ -533,7 +562,7 @@ module tb_pnp_mac;
     work_steps = 0;
     quiet_inputs();
     apply_reset();
-    $display("test %s started", test);
+    $display("test %s started, step lines between steps %s", test, gap_step);
     if (test == "random") begin
       run_random(steps);
     end else if (test == "accumulate") begin
@@ -546,6 +575,11 @@ module tb_pnp_mac;
     if (expected.size() != 0) begin
       errors++;
       $display("%0d steps never came out", expected.size());
+    end
+    // Check that o_busy marks one cycle for every tile step, as the busy counter needs
+    if (busy_cycles != work_steps) begin
+      errors++;
+      $display("o_busy high for %0d cycles, %0d tile steps sent", busy_cycles, work_steps);
     end
     if (checked == 0 || swaps_seen == 0) begin
       errors++;
