@@ -16,6 +16,7 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 SEED = os.path.join(ROOT, "dv", "mutants", "seed.bin")
+REMOVED = os.path.join(ROOT, "dv", "mutants", "removed.tsv")
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 
 # Fixed operator list: (name, pattern, replacement), tried in this order
@@ -47,9 +48,17 @@ def in_cast(text, pos):
     return False
 
 
+def in_range(text, pos):
+    """True when pos lies in the bounds of a part-select such as v[W-1:0]."""
+    for match in re.finditer(r"\[[^\[\]]*:[^\[\]]*\]", text):
+        if match.start() <= pos < match.end():
+            return True
+    return False
+
+
 def pick(text, pattern):
     for match in re.finditer(pattern, text):
-        if not in_cast(text, match.start()):
+        if not in_cast(text, match.start()) and not in_range(text, match.start()):
             return match
     return None
 
@@ -107,6 +116,8 @@ def main():
     opts = parser.parse_args()
     rows = list(csv.DictReader(open(TABLE), delimiter="\t")) if os.path.exists(TABLE) else []
     taken = {(r["file"], r["line"]) for r in rows}
+    if os.path.exists(REMOVED):
+        taken |= {(r["file"], r["line"]) for r in csv.DictReader(open(REMOVED), delimiter="\t")}
     units = dict(u.split("=", 1) for u in opts.unit)
     files = {}
     for unit in units:

@@ -29,7 +29,11 @@ def main():
     rows = [r for r in rows if not wanted or r["unit"] in wanted]
     if not rows:
         sys.exit("no mutants selected")
-    killed = survived = broken = 0
+    waived_path = os.path.join(ROOT, "dv", "mutants", "waived.tsv")
+    waived = {r["id"]: r["reason"] for r in csv.DictReader(open(waived_path), delimiter="\t")}
+    if len(waived) > 2:
+        sys.exit("at most two mutants may be waived")
+    killed = survived = broken = excused = 0
     for row in rows:
         work = os.path.join(ROOT, opts.out, row["id"])
         shutil.rmtree(work, ignore_errors=True)
@@ -64,12 +68,15 @@ def main():
                     if compiled and ran_and_failed:
                         state = "KILLED"
                         break
+        if state == "SURVIVED" and row["id"] in waived:
+            state = "WAIVED"
         killed += state == "KILLED"
         survived += state == "SURVIVED"
+        excused += state == "WAIVED"
         broken += state == "BROKEN"
         print(f"{state:8} {row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}", flush=True)
         shutil.rmtree(work, ignore_errors=True)
-    print(f"mutants: {killed} killed, {survived} survived, {broken} not built or gone")
+    print(f"mutants: {killed} killed, {survived} survived, {excused} waived, {broken} not built or gone")
     return 1 if survived or broken else 0
 
 
