@@ -1,0 +1,31 @@
+// Ordering properties bound into the command processor
+
+bind pnp_cmd pnp_cmd_props u_cmd_props (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_apb_psel(i_apb_psel),
+    .i_apb_penable(i_apb_penable),
+    .i_apb_pwrite(i_apb_pwrite),
+    .i_apb_paddr(i_apb_paddr),
+    .i_apb_pwdata(i_apb_pwdata),
+    .i_apb_pstrb(i_apb_pstrb),
+    .o_apb_pready(o_apb_pready),
+    .o_fetch_valid(o_fetch_valid),
+    .o_fetch_idx(o_fetch_idx),
+    .i_fetch_ready(i_fetch_ready),
+    .o_desc_valid(o_desc_valid),
+    .o_desc(o_desc),
+    .o_desc_idx(o_desc_idx),
+    .i_desc_ready(i_desc_ready),
+    .i_inval_valid(i_inval_valid),
+    .i_inval_idx(i_inval_idx),
+    .i_dma_err_valid(i_dma_err_valid),
+    .i_dma_err_idx(i_dma_err_idx),
+    .o_abort(o_abort),
+    .o_drop_valid(o_drop_valid),
+    .o_drop_idx(o_drop_idx),
+    .o_cons_idx(o_cons_idx),
+    .o_ring_mask(o_ring_mask),
+    .o_clear(o_clear),
+    .o_irq_done(o_irq_done)
+);

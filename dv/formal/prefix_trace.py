@@ -1,0 +1,112 @@
+#!/usr/bin/env python3
+"""Write the reset-to-start input trace of one fixed sequencer layer.
+
+The trace drives the sequencer harness from reset with one descriptor,
+offered in the first cycle after reset, and neighbours that answer at once.
+It is cut at the first cycle of a named event. The proofs continue from
+there with free neighbours.
+"""
+import argparse
+import json
+import os
+import subprocess
+import sys
+
+TOP = "pnp_seq_formal"
+MAX_STEPS = 320
+
+
+def run(cmd):
+    proc = subprocess.run(cmd, capture_output=True, text=True)
+    if proc.returncode != 0:
+        sys.exit(f"prefix_trace: command failed: {' '.join(cmd)}\n{proc.stdout[-2000:]}{proc.stderr[-2000:]}")
+
+
+def write_trace(path, ports, desc_bits, steps):
+    signals = []
+    values = []
+    for name, width in ports:
+        signals.append({"path": ["\\" + name], "width": width, "offset": 0, "init_only": False})
+    rows = []
+    for step in range(steps):
+        bits = []
+        for name, width in ports:
+            if name == "i_desc":
+                value = desc_bits
+            elif name == "i_rst_n":
+                value = "1" if step > 0 else "0"
+            elif name == "i_desc_valid":
+                value = "1" if step == 1 else "0"
+            elif name == "i_abort_go":
+                value = "0"
+            else:
+                value = "1" * width
+            bits.append(value)
+        rows.append({"bits": "".join(reversed(bits))})
+    trace = {
+        "format": "Yosys Witness Trace",
+        "clocks": [{"path": ["\\i_clk"], "edge": "posedge", "offset": 0}],
+        "signals": signals,
+        "steps": rows,
+    }
+    with open(path, "w") as handle:
+        json.dump(trace, handle)
+
+
+def first_event(vcd_path, signal):
+    code = None
+    step = -1
+    scope = []
+    with open(vcd_path) as handle:
+        for line in handle:
+            line = line.strip()
+            if line.startswith("$scope"):
+                scope.append(line.split()[2])
+            elif line.startswith("$upscope"):
+                scope.pop()
+            elif line.startswith("$var") and ".".join(scope[1:] + [line.split()[4]]) == signal:
+                code = line.split()[3]
+            elif line.startswith("#"):
+                step = int(line[1:]) // 10
+            elif code and line in ("1" + code, "b1 " + code):
+                return step
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--read", required=True, help="read_slang command of the harness")
+    parser.add_argument("--cut", action="append", required=True,
+                        help="SIGNAL=FILE: write the trace up to the first cycle SIGNAL is high")
+    opts = parser.parse_args()
+    cuts = [cut.split("=", 1) for cut in opts.cut]
+    base = cuts[0][1].replace(".yw", "")
+    netlist = base + "_netlist.json"
+    print(f"prefix_trace: elaborating {TOP}", flush=True)
+    run(["yosys", "-q", "-p", f"{opts.read}; prep -top {TOP}; write_json {netlist}"])
+    with open(netlist) as handle:
+        module = json.load(handle)["modules"][TOP]
+    ports = [(name, len(port["bits"])) for name, port in module["ports"].items()
+             if port["direction"] == "input" and name != "i_clk"]
+    shape = module["netnames"]["shape_desc"]["bits"]
+    if any(bit not in ("0", "1") for bit in shape):
+        sys.exit("prefix_trace: shape_desc is not a constant")
+    desc_bits = "".join(reversed(shape))
+
+    # Simulate far enough, then cut the trace at each event
+    long_trace = base + "_long.yw"
+    vcd = base + "_long.vcd"
+    write_trace(long_trace, ports, desc_bits, MAX_STEPS)
+    print(f"prefix_trace: simulating {MAX_STEPS} cycles", flush=True)
+    run(["yosys", "-q", "-p", f"{opts.read}; prep -top {TOP}; chformal -remove; sim -q -zinit -r {long_trace} -vcd {vcd}"])
+    for signal, path in cuts:
+        cycle = first_event(vcd, signal)
+        if cycle is None:
+            sys.exit(f"prefix_trace: {signal} is not high within {MAX_STEPS} cycles")
+        write_trace(path, ports, desc_bits, cycle + 1)
+        print(f"prefix_trace: {signal} is high in cycle {cycle}, trace of {cycle + 1} cycles in {path}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,99 @@
+#!/usr/bin/env python3
+"""Run the formal tasks and summarise them.
+
+Every task must end in PASS. A failed, undecided, timed-out or crashed task
+fails the run.
+"""
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+
+def sections(sby_file):
+    """Lines of each [section] of an sby file."""
+    result = {}
+    name = None
+    for line in open(os.path.join(ROOT, sby_file)):
+        line = line.strip()
+        if line.startswith("["):
+            name = line
+            result[name] = []
+        elif name and line:
+            result[name].append(line)
+    return result
+
+
+def task_options(sby_file, task):
+    """Mode and depth of one task, read from its [options] section."""
+    parts = sections(sby_file)
+    names = {task}
+    for line in parts.get("[tasks]", []):
+        words = line.split()
+        if words[0] == task:
+            names.update(words[1:])
+    found = {"mode": "?", "depth": "?"}
+    for line in parts.get("[options]", []):
+        match = re.match(r"(?:(\w+):\s*)?(mode|depth)\s+(\S+)", line)
+        if match and (match.group(1) is None or match.group(1) in names):
+            found[match.group(2)] = match.group(3)
+    return found["mode"], found["depth"]
+
+
+def run_task(sby_file, task, out, timeout):
+    workdir = os.path.join(out, task)
+    start = time.time()
+    cmd = ["sby", "-f", "-d", workdir, sby_file, task]
+    try:
+        proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+        log = proc.stdout + proc.stderr
+    except subprocess.TimeoutExpired:
+        log = f"wall-clock time-out after {timeout} s\n"
+    with open(os.path.join(ROOT, out, task + ".log"), "w") as handle:
+        handle.write(" ".join(cmd) + "\n" + log)
+    status = "ERROR"
+    status_file = os.path.join(ROOT, workdir, "status")
+    if os.path.exists(status_file):
+        words = open(status_file).read().split()
+        status = words[0] if words else "ERROR"
+    if "time-out" in log:
+        status = "TIMEOUT"
+    return task, status, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", default="build/formal")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("tasks", nargs="+", help="file.sby:task")
+    opts = parser.parse_args()
+    os.makedirs(os.path.join(ROOT, opts.out), exist_ok=True)
+    jobs = [item.rsplit(":", 1) for item in opts.tasks]
+    results = {}
+    print(f"formal: running {len(jobs)} tasks, {opts.jobs} at a time", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
+        futures = {pool.submit(run_task, f, t, opts.out, opts.timeout): (f, t) for f, t in jobs}
+        for future in concurrent.futures.as_completed(futures):
+            sby_file, _ = futures[future]
+            task, status, secs = future.result()
+            results[task] = (sby_file, status, secs)
+            print(f"formal: {task}: {status} ({secs:.0f} s)", flush=True)
+    print(f"{'task':24} {'mode':6} {'depth':>5} {'result':8} {'seconds':>7}")
+    failed = 0
+    for sby_file, task in jobs:
+        _, status, secs = results[task]
+        mode, depth = task_options(sby_file, task)
+        print(f"{task:24} {mode:6} {depth:>5} {status:8} {secs:7.0f}")
+        failed += status != "PASS"
+    print(f"formal: {len(jobs) - failed} passed, {failed} failed or undecided")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
