@@ -48,6 +48,13 @@ module tb_pnp_vpu;
   int wgnt_pct;
   int rgnt_pct;
   int extreme_pct;
+  int sat3_pct;
+  int sat3_high = 0;
+  int sat3_low = 0;
+  int sat3_high_seen = 0;
+  int sat3_low_seen = 0;
+  int sat3_high_edge = 0;
+  int sat3_low_edge = 0;
   bit full_batches;
   int clear_every;
   int words_written = 0;
@@ -142,33 +149,63 @@ module tb_pnp_vpu;
     return (v + r) >>> s;
   endfunction
 
+  // Steps 4 to 6 from the step-3 result, before the final clamp to INT8
+  function automatic wide_t model_tail(post_cfg_t post, wide_t y_in, logic signed [7:0] res);
+    wide_t y;
+    wide_t r;
+    y = y_in;
+    if (post.res_en) begin
+      r = (wide_t'(res) - wide_t'(post.zp_res)) * wide_t'(post.res_mult);
+      y = clamp(y + round_shift(r, int'(post.res_shift)), 32);
+    end
+    case (post.act)
+      ACT_RELU: if (y < 0) y = 0;
+      ACT_RELU6: begin
+        if (y < 0) y = 0;
+        if (y > wide_t'(post.relu6_max)) y = wide_t'(post.relu6_max);
+      end
+      ACT_LEAKY: begin
+        if (y < 0) y = clamp(round_shift(y * wide_t'(post.leaky_mult), int'(post.leaky_shift)), 32);
+      end
+      default:  ;
+    endcase
+    return y + wide_t'(post.zp_out);
+  endfunction
+
   function automatic logic [7:0] model_q(job_t j, logic signed [ACC_W-1:0] acc, wsum_t ws,
                                          logic signed [31:0] bias, logic signed [31:0] mult,
                                          int shift, logic signed [7:0] res, int lane);
     wide_t t;
+    wide_t product;
     wide_t y;
-    wide_t r;
+    wide_t q;
+    wide_t neighbour;
+    logic  stored;
+    logic  seen;
+    logic  edge_seen;
     t = wide_t'(acc) - wide_t'(j.post.zp_in) * wide_t'(ws) + wide_t'(bias);
     t = clamp(t, 32);
-    y = clamp(round_shift(t * wide_t'(mult), shift), 32);
-    if (j.post.res_en) begin
-      r = (wide_t'(res) - wide_t'(j.post.zp_res)) * wide_t'(j.post.res_mult);
-      y = clamp(y + round_shift(r, int'(j.post.res_shift)), 32);
+    product = round_shift(t * wide_t'(mult), shift);
+    y = clamp(product, 32);
+    q = clamp(model_tail(j.post, y, res), 8);
+
+    // Count step-3 clamps whose stored byte would change without the clamp, or with an edge off by one
+    if (product != y) begin
+      neighbour = (product > y) ? y + 1 : y - 1;
+      stored = j.out_mask[lane] && j.post.pool == POOL_NONE;
+      seen = stored && q != clamp(model_tail(j.post, product, res), 8);
+      edge_seen = stored && q != clamp(model_tail(j.post, neighbour, res), 8);
+      if (product > y) begin
+        sat3_high++;
+        sat3_high_seen += int'(seen);
+        sat3_high_edge += int'(edge_seen);
+      end else begin
+        sat3_low++;
+        sat3_low_seen += int'(seen);
+        sat3_low_edge += int'(edge_seen);
+      end
     end
-    case (j.post.act)
-      ACT_RELU: if (y < 0) y = 0;
-      ACT_RELU6: begin
-        if (y < 0) y = 0;
-        if (y > wide_t'(j.post.relu6_max)) y = wide_t'(j.post.relu6_max);
-      end
-      ACT_LEAKY: begin
-        if (y < 0)
-          y = clamp(round_shift(y * wide_t'(j.post.leaky_mult), int'(j.post.leaky_shift)), 32);
-      end
-      default:  ;
-    endcase
-    y = clamp(y + wide_t'(j.post.zp_out), 8);
-    return j.out_mask[lane] ? 8'(y) : 8'd0;
+    return j.out_mask[lane] ? 8'(q) : 8'd0;
   endfunction
 
   function automatic logic [7:0] pool_byte(logic [7:0] a, logic [7:0] b, logic [7:0] c,
@@ -204,6 +241,25 @@ module tb_pnp_vpu;
       3: return $urandom_range(63);
       default: return $urandom_range(lo, hi);
     endcase
+  endfunction
+
+  // Accumulator that puts t near the int32 edges, so that t * mult >>> shift leaves the int32 range.
+  // A nonzero direction forces a clamp on that side.
+  function automatic acc_t sat3_acc(logic signed [7:0] zp_in, wsum_t ws, logic signed [31:0] bias,
+                                    logic signed [31:0] mult, int shift, int direction);
+    wide_t t;
+    wide_t sign;
+    sign = ($urandom_range(1) != 0) ? wide_t'(1) : wide_t'(-1);
+    if (direction != 0) sign = (direction > 0) == (mult > 0) ? wide_t'(1) : wide_t'(-1);
+    case ((direction != 0) ? 0 : $urandom_range(
+        9
+    ))
+      0, 1, 2, 3, 4, 5: t = sign * ((wide_t'(1) <<< 31) - wide_t'($urandom_range(0, 1 << 24)));
+      6, 7: t = sign * ((wide_t'(1) <<< shift) + wide_t'($urandom_range(0, 1 << shift)));
+      8: t = sign * wide_t'($urandom_range(0, 1 << shift));
+      default: t = sign * (wide_t'(1) <<< 33);
+    endcase
+    return acc_t'(t - wide_t'(bias) + wide_t'(zp_in) * wide_t'(ws));
   endfunction
 
   function automatic job_t random_bits();
@@ -253,6 +309,9 @@ module tb_pnp_vpu;
     logic quad;
     logic pooled;
     logic extreme;
+    logic sat3;
+    logic edge_job;
+    int direction;
     int cols;
     wsum_t ws[LANES];
     logic signed [31:0] bias[LANES];
@@ -266,7 +325,9 @@ module tb_pnp_vpu;
     drain_t beat;
     int key;
 
-    extreme = $urandom_range(99) < extreme_pct;
+    sat3 = $urandom_range(99) < sat3_pct;
+    edge_job = 1'b0;
+    extreme = !sat3 && $urandom_range(99) < extreme_pct;
     j = random_bits();
     j.buffer = 1'(n % 2);
     j.fp16 = 1'b0;
@@ -301,6 +362,27 @@ module tb_pnp_vpu;
     j.post.leaky_shift = 6'(extreme ? $urandom_range(63) : $urandom_range(0, 16));
     j.post.relu6_max = extreme ? 16'($urandom) : 16'($urandom_range(0, 127));
     j.out_mask = ($urandom_range(2) == 0) ? 8'($urandom) : 8'hff;
+
+    // Step-3 saturation job: no pooling, every lane stored, and a leaky slope or a
+    // residual of one multiplier step, which bring a clamped value back into the INT8 range
+    if (sat3) begin
+      j.post.pool = POOL_NONE;
+      pooled = 1'b0;
+      j.pool_pairs = 1'b0;
+      j.out_mask = 8'hff;
+      j.post.act = ($urandom_range(1) != 0) ? ACT_LEAKY : act_e'($urandom_range(2));
+      j.post.leaky_mult = 16'($urandom_range(1024, 32767));
+      j.post.leaky_shift = 6'(25 + $clog2(int'(j.post.leaky_mult)));
+      j.post.res_mult = ($urandom_range(1) != 0) ? 32'sh7fff_ffff : -32'sh8000_0000;
+      j.post.res_shift = 6'd0;
+
+      // Show the exact clamp value: a residual of one full multiplier step cancels it
+      edge_job = $urandom_range(1) != 0;
+      if (edge_job) begin
+        j.post.res_en = 1'b1;
+        j.post.act = ACT_NONE;
+      end
+    end
     if (quad) begin
       cols = ($urandom_range(5) == 0) ? $urandom_range(65, 80) : $urandom_range(1, 40);
     end else begin
@@ -326,9 +408,21 @@ module tb_pnp_vpu;
     for (int o = 0; o < LANES; o++) begin
       ws[o] = wsum_t'($urandom);
       if (!extreme) ws[o] = wsum_t'($signed(ws[o]) >>> 8);
-      bias[o] = pick32(extreme, 20);
-      mult[o] = extreme ? pick32(1, 31) : 32'($urandom_range(32'h2000_0000, 32'h7fff_ffff));
+      bias[o]  = pick32(extreme, 20);
+      mult[o]  = extreme ? pick32(1, 31) : 32'($urandom_range(32'h2000_0000, 32'h7fff_ffff));
       shift[o] = pick_shift(extreme, 38, 50);
+      if (sat3) begin
+        ws[o] = wsum_t'($signed(ws[o]) >>> 14);
+        case ($urandom_range(
+            3
+        ))
+          0: mult[o] = 32'sh7fff_ffff;
+          1: mult[o] = -32'sh8000_0000;
+          2: mult[o] = 32'sh7fff_ffff - 32'($urandom_range(0, 1 << 20));
+          default: mult[o] = -32'sh8000_0000 + 32'($urandom_range(0, 1 << 20));
+        endcase
+        shift[o] = $urandom_range(0, 12);
+      end
       pbuf[{
         j.par_half, j.par_word+7'(o/2)
       }][128*(o%2)+:128] = {
@@ -361,6 +455,18 @@ module tb_pnp_vpu;
             a = extreme ? acc_t'({$urandom, $urandom}) : acc_t'($signed(32'($urandom)) >>> 10);
             if (extreme && $urandom_range(7) == 0)
               a = $urandom_range(1) ? acc_t'(36'h7_ffff_ffff) : acc_t'(36'h8_0000_0000);
+            direction = 0;
+            if (edge_job) begin
+              // Residual steps of -1 or +1 cancel a high or a low clamp
+              automatic
+              int
+              step = (int'($signed(
+                  rw[64*(px%2)+8*l+:8]
+              )) - int'(j.post.zp_res)) * ((j.post.res_mult > 0) ? 1 : -1);
+              if (step == -1) direction = 1;
+              if (step == 1) direction = -1;
+            end
+            if (sat3) a = sat3_acc(j.post.zp_in, ws[l], bias[l], mult[l], shift[l], direction);
             beat.data[p][l] = a;
             q[px*4096+py][l] =
                 model_q(j, a, ws[l], bias[l], mult[l], shift[l], rw[64*(px%2)+8*l+:8], l);
@@ -586,6 +692,7 @@ module tb_pnp_vpu;
     if (!$value$plusargs("wgnt=%d", wgnt_pct)) wgnt_pct = 70;
     if (!$value$plusargs("rgnt=%d", rgnt_pct)) rgnt_pct = 70;
     if (!$value$plusargs("extreme=%d", extreme_pct)) extreme_pct = 30;
+    if (!$value$plusargs("sat3=%d", sat3_pct)) sat3_pct = 0;
     full_batches = $test$plusargs("full_batches");
     if (!$value$plusargs("clear_every=%d", clear_every)) clear_every = 0;
     $display(
@@ -627,6 +734,16 @@ module tb_pnp_vpu;
     end
     $display("%0d jobs, %0d words checked, %0d errors", jobs_done, words_written, errors);
     $display("beats accepted in %0d of %0d offered cycles", accepted_beats, offered_cycles);
+    $display("step-3 clamps: %0d high, %0d low", sat3_high, sat3_low);
+    $display("  bytes that differ without the clamp: %0d high, %0d low", sat3_high_seen,
+             sat3_low_seen);
+    $display("  bytes that differ with an edge off by one: %0d high, %0d low", sat3_high_edge,
+             sat3_low_edge);
+    if (sat3_pct > 0 && (sat3_high_seen == 0 || sat3_low_seen == 0 ||
+                         sat3_high_edge == 0 || sat3_low_edge == 0)) begin
+      $display("TEST FAILED: the run did not show the step-3 clamp in both directions");
+      errors++;
+    end
     if ($test$plusargs("reset_at") && resets_done == 0) begin
       $display("TEST FAILED: the run ended before its reset");
       errors++;
