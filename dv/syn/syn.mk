@@ -1,0 +1,58 @@
+# Synthesis, layout and equivalence targets, run outside CI
+
+SYN_BUILD := $(BUILD)/syn
+SYN_FILES := $(SYN_BUILD)/files.f
+SYN_SDC := syn/pnp_top.sdc
+SYN_CONFIG := $(abspath syn/config.mk)
+SYN_THREADS ?= $(shell nproc)
+SYN_MEMORY_MAX_BITS := 4096
+SYN_UNITS := pnp_cmd pnp_dma pnp_spad pnp_seq pnp_itx pnp_ktx pnp_mac pnp_acc pnp_vpu
+PNR_UNITS ?= $(SYN_UNITS)
+EQ_UNITS ?= $(PNR_UNITS)
+
+.PHONY: synth synth-units pnr equiv syn-files
+
+# Shared packages first, then every other source
+syn-files:
+	@mkdir -p $(SYN_BUILD)
+	@{ echo rtl/pnp_pkg.sv; ls rtl/pnp_*_pkg.sv; ls rtl/pnp_*.sv | grep -v '_pkg\.sv$$'; } > $(SYN_FILES)
+
+# Full-size design at the slow corner with the macros; fails on negative slack
+synth: syn-files
+	@echo "synth: pnp_top into $(SYN_BUILD)/pnp_top"
+	$(SYNTH_CMD) pnp_top $(SYN_BUILD)/pnp_top $(SYN_SDC) $(SYN_FILES) $(SYN_THREADS) $(SYN_MEMORY_MAX_BITS)
+
+# Each unit alone from the same constraints; every unit runs, then any failure fails
+synth-units: syn-files
+	@failed=""; for unit in $(SYN_UNITS); do \
+		echo "synth-units: $$unit"; \
+		$(SYNTH_CMD) $$unit $(SYN_BUILD)/$$unit $(SYN_SDC) $(SYN_FILES) $(SYN_THREADS) \
+			$(SYN_MEMORY_MAX_BITS) > $(SYN_BUILD)/$$unit.log 2>&1 || failed="$$failed $$unit"; \
+		tail -n 3 $(SYN_BUILD)/$$unit.log | grep '^synthesis:' || echo "synth-units: $$unit stopped, see $(SYN_BUILD)/$$unit.log"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "synth-units: failed:$$failed"; exit 1; fi
+
+# Each unit synthesized, laid out at both corners and checked
+pnr: syn-files
+	@failed=""; for unit in $(PNR_UNITS); do \
+		echo "pnr: $$unit"; \
+		$(SYNTH_CMD) $$unit $(SYN_BUILD)/$$unit $(SYN_SDC) $(SYN_FILES) $(SYN_THREADS) \
+			$(SYN_MEMORY_MAX_BITS) > $(SYN_BUILD)/$$unit.log 2>&1 || \
+			{ echo "pnr: $$unit synthesis failed, see $(SYN_BUILD)/$$unit.log"; failed="$$failed $$unit"; continue; }; \
+		$(PNR_FLOW) DESIGN_CONFIG=$(SYN_CONFIG) DESIGN_NAME=$$unit NUM_CORES=$(SYN_THREADS) \
+			SYNTH_NETLIST_FILES=$(abspath $(SYN_BUILD))/$$unit/$$unit.v \
+			WORK_HOME=$(abspath $(SYN_BUILD))/layout > $(SYN_BUILD)/$$unit.layout.log 2>&1 || \
+			{ echo "pnr: $$unit layout stopped, see $(SYN_BUILD)/$$unit.layout.log"; failed="$$failed $$unit"; continue; }; \
+		$(PNR_CHECK_CMD) $$unit $(abspath $(SYN_BUILD))/layout || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
+
+# Each routed netlist against its RTL
+equiv: syn-files
+	@failed=""; for unit in $(EQ_UNITS); do \
+		echo "equiv: $$unit"; \
+		$(EQUIV_CMD) $$unit $(abspath $(SYN_BUILD))/eq/$$unit \
+			$(abspath $(SYN_BUILD))/layout/results/asap7/$$unit/base/6_final.v \
+			$(abspath $(SYN_BUILD))/$$unit/stages $(abspath $(SYN_FILES)) || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "equiv: failed:$$failed"; exit 1; fi
