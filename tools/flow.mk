@@ -6,3 +6,18 @@ SIM_CMD = poppy sim -f {filelist} --top {top} --seed {seed} --two-state=random:{
 
 # Synthesis lint of the whole design: latches, loops, undriven and multiply driven nets
 ELAB_CMD = gatesyn lint --top pnp_top --rules chip --no-latches -f
+
+# Synthesis of one block at the slow corner. Words: top, output folder, SDC,
+# file list, threads, largest memory built from registers.
+SYNTH_CMD = gatesyn tools/synth.tcl
+
+# Layout: the stock OpenROAD-flow-scripts, steps run by laypnr. The hook in
+# pnr_load.tcl, which every step sources after its constraints, has the virtual
+# clock of the port delays follow the clock tree.
+PNR_EXE = $(shell command -v laypnr)
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_EXE) \
+	LAYER_PARASITICS_FILE=$(abspath tools/pnr_load.tcl)
+PNR_CHECK_CMD = tools/pnr_check.sh
+
+# Equivalence of a netlist with its RTL: tools/eqcheck.sh TOP WORK_DIR NETLIST STAGES FILE_LIST
+EQUIV_CMD = tools/eqcheck.sh

@@ -1,0 +1,84 @@
+#!/usr/bin/env bash
+# Equivalence of one netlist with its RTL:
+# eqcheck.sh TOP WORK_DIR NETLIST STAGES FILE_LIST
+# The RAM wrappers are read on their macros, which both sides keep as boxes.
+# Only exit 0 of the checker passes; no answer is a failure.
+set -uo pipefail
+
+top=$1
+work=$2
+netlist=$3
+stages=$4
+file_list=$5
+platform=$FLOW_HOME/platforms/asap7
+lib_dir=$platform/lib/NLDM
+budget_s=${EQ_BUDGET_S:-1800}
+
+libs=""
+for group in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz; do
+  libs="$libs $lib_dir/asap7sc7p5t_$group"
+done
+for macro in fakeram_256x128 fakeram_256x64 fakeram7_256x256 fakeram7_64x256 \
+  fakeregfile_64x64 fakeregfile_128x64; do
+  libs="$libs $lib_dir/$macro.lib"
+done
+
+for input in "$netlist" "$stages" "$file_list"; do
+  if [ ! -e "$input" ]; then
+    echo "eqcheck: $top: $input is missing"
+    exit 1
+  fi
+done
+
+# Lay out the inputs one folder below the real working folder
+rm -rf "$work"
+mkdir -p "$work/in"
+work=$(realpath "$work")
+cp "$(realpath "$netlist")" "$work/in/net.v"
+cp -r "$(realpath "$stages")" "$work/in/st"
+
+# Write the reference with the same reading as synthesis
+lib_words=""
+for lib in $libs; do
+  lib_words="$lib_words --lib $lib"
+done
+echo "eqcheck: $top: writing the reference"
+# shellcheck disable=SC2086
+if ! gatesyn ref --top "$top" $lib_words -D PNP_ASAP7_MACROS --ignore-assertions \
+  -f "$file_list" -o "$work/in/ref.v" --findings "$work/in/ref.found" >"$work/ref.log" 2>&1; then
+  echo "eqcheck: $top: the reference could not be written, see $work/ref.log"
+  exit 1
+fi
+golden_x=free
+if grep -qE '^(x|undriven|full_case|parallel_case)\b' "$work/in/ref.found"; then
+  golden_x=dont_care
+fi
+
+lib_list=$(for lib in $libs; do printf "'%s', " "$lib"; done)
+cat >"$work/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${lib_list%, }]
+mode: replace
+golden_x: $golden_x
+coarse_cells: true
+clock: ['i_clk']
+hints: ['in/st']
+budget_wall_s: $budget_s
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+JOB
+
+echo "eqcheck: $top: proving the netlist against the RTL (golden_x $golden_x)"
+(cd "$work" && eqcheck --config job.yaml >"$work/run.log" 2>&1)
+status=$?
+tail -n 3 "$work/run.log"
+if [ "$status" -ne 0 ]; then
+  echo "eqcheck: $top: not proved (exit $status), see $work/run.log"
+  exit 1
+fi
+echo "eqcheck: $top: equivalent"

@@ -1,0 +1,95 @@
+# Synthesis of one block for ASAP7 at the slow corner
+#
+# gatesyn tools/synth.tcl TOP OUT_DIR SDC FILE_LIST THREADS MEMORY_MAX_BITS
+# Writes OUT_DIR/TOP.v, the reports beside it and the stages for eqcheck.
+
+lassign $argv top out_dir sdc file_list threads memory_max_bits
+set platform $env(FLOW_HOME)/platforms/asap7
+set lib_dir $platform/lib/NLDM
+set macros {fakeram_256x128 fakeram_256x64 fakeram7_256x256 fakeram7_64x256
+  fakeregfile_64x64 fakeregfile_128x64}
+
+file mkdir $out_dir
+set_thread_count $threads
+
+# Read the slow-corner cells, then the macros, whose units in ns come second
+foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
+  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz} {
+  read_liberty $lib_dir/asap7sc7p5t_$group
+}
+foreach macro $macros {
+  read_liberty $lib_dir/$macro.lib
+}
+
+# Read the layout views for the wire estimate
+read_lef $platform/lef/asap7_tech_1x_201209.lef
+read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
+foreach macro $macros {
+  read_lef $platform/lef/$macro.lef
+}
+flow_source $platform/setRC.tcl
+
+# Leave out the cells that the platform bars
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
+
+# Read the design with the RAM wrappers on macros
+set sources {}
+set handle [open $file_list r]
+foreach line [split [read $handle] "\n"] {
+  set line [string trim $line]
+  if {$line ne "" && ![string match "#*" $line]} {
+    lappend sources $line
+  }
+}
+close $handle
+read_rtl -top $top -define PNP_ASAP7_MACROS -ignore_assertions {*}$sources
+set_design_rules -same_polarity -no_loops
+set_memory_limit $memory_max_bits
+set_reset_inputs i_rst_n
+
+# Constrain, build and report
+read_sdc $sdc
+synthesize -stages $out_dir/stages
+report_results > $out_dir/results.txt
+report_cell_usage > $out_dir/cells.txt
+report_memories > $out_dir/memories.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
+report_checks -path_count 20 -format end > $out_dir/endpoints.txt
+report_checks -path_count 5 > $out_dir/paths.txt
+write_netlist $out_dir/$top.v
+
+# Take the worst slack of the layout estimate, which buffers wide nets as layout will
+set handle [open $out_dir/estimate.txt r]
+set estimate_slack ""
+foreach line [split [read $handle] "\n"] {
+  if {[regexp {^Path from .* slack (-?[0-9.]+)$} $line -> slack]} {
+    if {$estimate_slack eq "" || $slack < $estimate_slack} {
+      set estimate_slack $slack
+    }
+  }
+}
+close $handle
+set ideal_slack [format %.1f [worst_slack -max]]
+
+# Pick cells and area out of the results
+set handle [open $out_dir/results.txt r]
+set results [read $handle]
+close $handle
+regexp -line {^cells ([0-9]+)$} $results -> cells
+regexp -line {^area ([0-9.]+)$} $results -> area
+
+# Write the summary and fail on a missing or negative slack
+set summary "$top cells $cells area $area slack $estimate_slack unbuffered_slack $ideal_slack"
+set handle [open $out_dir/summary.txt w]
+puts $handle $summary
+close $handle
+puts "synthesis: $summary"
+if {$estimate_slack eq ""} {
+  puts "synthesis: $top has no timed path in the estimate"
+  exit 1
+}
+if {$estimate_slack < 0} {
+  puts "synthesis: $top misses the clock by [expr {-$estimate_slack}] ps"
+  exit 1
+}
