@@ -1,0 +1,333 @@
+// Test plan cover points
+
+module pnp_cover
+  import pnp_pkg::*;
+  import pnp_seq_pkg::*;
+#(
+    parameter int unsigned SPAD_REQS = ITX_PORTS + VPU_WR_PORTS + VPU_RD_PORTS + DMA_WR_PORTS +
+        DMA_RD_PORTS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_layer_start,
+    // Only a few fields of the layer records are sampled
+    /* verilator lint_off UNUSEDSIGNAL */
+    input layer_cfg_t i_layer_cfg,
+    input desc_t i_layer_desc,
+    input layer_cfg_t i_tiler_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_tiler_busy,
+    input blk_t i_group_ob0,
+    input tile_t i_band_tr0,
+    input blk_t i_chunk_ib0,
+    input logic i_dma_err_valid,
+    input err_code_e i_dma_err_code,
+    input logic i_inval_valid,
+    input inval_e i_inval_code,
+    input logic i_abort,
+    input logic [WR_SLOTS-1:0] i_write_busy,
+    input logic i_seq_idle,
+    input logic i_dma_idle,
+    input logic [SPAD_REQS-1:0] i_bank_valid,
+    input logic [SPAD_REQS-1:0] i_bank_gnt,
+    input logic i_read_slot_free,
+    input slot_state_e [SLOTS-1:0] i_slot_state
+);
+
+  // Tile size of the starting layer
+  logic [TILE_W-1:0] tile_w_mask;
+  logic [TILE_W-1:0] tile_h_mask;
+  logic int8_start;
+  logic fp16_start;
+
+  always_comb begin
+    unique case (i_layer_cfg.mode)
+      MODE_WINO2: begin
+        tile_w_mask = TILE_W'(1);
+        tile_h_mask = TILE_W'(1);
+      end
+      MODE_WINO4: begin
+        tile_w_mask = TILE_W'(3);
+        tile_h_mask = TILE_W'(3);
+      end
+      default: begin
+        tile_w_mask = TILE_W'(15);
+        tile_h_mask = '0;
+      end
+    endcase
+  end
+
+  assign int8_start = i_layer_start && !i_layer_cfg.fp16;
+  assign fp16_start = i_layer_start && i_layer_cfg.fp16;
+
+  // Modes and formats
+  c_int8_direct :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      int8_start && i_layer_cfg.mode == MODE_DIRECT);
+  c_int8_wino2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      int8_start && i_layer_cfg.mode == MODE_WINO2);
+  c_int8_depthwise :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      int8_start && i_layer_cfg.mode == MODE_DW);
+  c_int8_conv1x1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      int8_start && i_layer_cfg.mode == MODE_CONV1);
+  c_int8_matmul :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      int8_start && i_layer_cfg.mode == MODE_MATMUL);
+  c_fp16_direct :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      fp16_start && i_layer_cfg.mode == MODE_DIRECT);
+  c_fp16_wino2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      fp16_start && i_layer_cfg.mode == MODE_WINO2);
+  c_fp16_wino4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      fp16_start && i_layer_cfg.mode == MODE_WINO4);
+
+  // Stride 2 in each mode that takes it
+  c_stride2_direct :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_layer_start && i_layer_cfg.stride2 && i_layer_cfg.mode == MODE_DIRECT);
+  c_stride2_depthwise :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_layer_start && i_layer_cfg.stride2 && i_layer_cfg.mode == MODE_DW);
+  c_stride2_conv1x1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_layer_start && i_layer_cfg.stride2 && i_layer_cfg.mode == MODE_CONV1);
+
+  // Post-processing
+  c_pool_max :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_layer_start && i_layer_desc.post.pool == POOL_MAX);
+  c_pool_avg :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_layer_start && i_layer_desc.post.pool == POOL_AVG);
+  c_pool_wino2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_layer_start && i_layer_desc.post.pool != POOL_NONE && i_layer_cfg.mode == MODE_WINO2);
+  c_residual :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_layer_start && i_layer_cfg.res_en);
+  c_act_none :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_layer_start && i_layer_desc.post.act == ACT_NONE);
+  c_act_relu :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_layer_start && i_layer_desc.post.act == ACT_RELU);
+  c_act_relu6 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_layer_start && i_layer_desc.post.act == ACT_RELU6);
+  c_act_leaky :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_layer_start && i_layer_desc.post.act == ACT_LEAKY);
+
+  // Loop nest
+  c_stream_order :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_layer_start && i_layer_cfg.stream);
+  c_stream_chunks :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tiler_busy && i_tiler_cfg.stream && i_tiler_cfg.mode != MODE_DW && i_chunk_ib0 != '0);
+  c_weight_groups :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_tiler_busy && i_group_ob0 != '0);
+  c_bands :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_tiler_busy && i_band_tr0 != '0);
+  c_partial_right :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_layer_start && (i_layer_cfg.out_w & tile_w_mask) != '0);
+  c_partial_bottom :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_layer_start && (i_layer_cfg.out_h & tile_h_mask) != '0);
+  c_out_width_one :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_layer_start && i_layer_cfg.out_w == TILE_W'(1));
+  c_src_spad :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_layer_start && i_layer_cfg.src_spad);
+  c_dst_spad :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_layer_start && i_layer_cfg.dst_spad);
+
+  // Errors of each kind
+  c_error_rd_slverr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dma_err_valid && i_dma_err_code == ERR_RD_SLVERR);
+  c_error_rd_decerr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dma_err_valid && i_dma_err_code == ERR_RD_DECERR);
+  c_error_wr_slverr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dma_err_valid && i_dma_err_code == ERR_WR_SLVERR);
+  c_error_wr_decerr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dma_err_valid && i_dma_err_code == ERR_WR_DECERR);
+  c_error_fetch_slverr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dma_err_valid && i_dma_err_code == ERR_FETCH_SLV);
+  c_error_fetch_decerr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dma_err_valid && i_dma_err_code == ERR_FETCH_DEC);
+
+  // Every descriptor check
+  c_invalid_mode :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inval_valid && i_inval_code == INV_MODE);
+  c_invalid_fmt_mode :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inval_valid && i_inval_code == INV_FMT_MODE);
+  c_invalid_stride_mode :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inval_valid && i_inval_code == INV_STRIDE_MODE);
+  c_invalid_pad_mode :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inval_valid && i_inval_code == INV_PAD_MODE);
+  c_invalid_pool :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inval_valid && i_inval_code == INV_POOL);
+  c_invalid_size :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inval_valid && i_inval_code == INV_SIZE);
+  c_invalid_channels :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inval_valid && i_inval_code == INV_CHANNELS);
+  c_invalid_band :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inval_valid && i_inval_code == INV_BAND);
+  c_invalid_blocks :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inval_valid && i_inval_code == INV_BLOCKS);
+  c_invalid_region_fit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inval_valid && i_inval_code == INV_REGION_FIT);
+  c_invalid_overlap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inval_valid && i_inval_code == INV_OVERLAP);
+  c_invalid_group_fit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inval_valid && i_inval_code == INV_GROUP_FIT);
+  c_invalid_pitch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inval_valid && i_inval_code == INV_PITCH);
+
+  // Abort and reset under traffic
+  c_abort :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $rose(i_abort));
+  c_abort_layer :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $rose(i_abort) && !i_seq_idle);
+  c_abort_writes :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $rose(i_abort) && i_write_busy != '0);
+  c_reset_mid_traffic :
+  cover property (@(posedge i_clk) (i_rst_n && !(i_seq_idle && i_dma_idle)) ##1 !i_rst_n);
+
+  // Scratchpad and read buffer pressure
+  c_bank_conflict :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (i_bank_valid & ~i_bank_gnt) != '0);
+  c_read_buffer_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_read_slot_free);
+
+  // Every scoreboard slot in every state
+  c_in0_free :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_IN0] == SLOT_FREE);
+  c_in0_dma :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_IN0] == SLOT_DMA);
+  c_in0_ready :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_IN0] == SLOT_READY);
+  c_in0_user :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_IN0] == SLOT_USER);
+  c_in1_free :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_IN1] == SLOT_FREE);
+  c_in1_dma :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_IN1] == SLOT_DMA);
+  c_in1_ready :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_IN1] == SLOT_READY);
+  c_in1_user :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_IN1] == SLOT_USER);
+  c_res0_free :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_RES0] == SLOT_FREE);
+  c_res0_dma :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_RES0] == SLOT_DMA);
+  c_res0_ready :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_RES0] == SLOT_READY);
+  c_res0_user :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_RES0] == SLOT_USER);
+  c_res1_free :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_RES1] == SLOT_FREE);
+  c_res1_dma :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_RES1] == SLOT_DMA);
+  c_res1_ready :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_RES1] == SLOT_READY);
+  c_res1_user :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_RES1] == SLOT_USER);
+  c_out0_free :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_OUT0] == SLOT_FREE);
+  c_out0_dma :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_OUT0] == SLOT_DMA);
+  c_out0_ready :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_OUT0] == SLOT_READY);
+  c_out0_user :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_OUT0] == SLOT_USER);
+  c_out1_free :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_OUT1] == SLOT_FREE);
+  c_out1_dma :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_OUT1] == SLOT_DMA);
+  c_out1_ready :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_OUT1] == SLOT_READY);
+  c_out1_user :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_OUT1] == SLOT_USER);
+  c_wgt0_free :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_WGT0] == SLOT_FREE);
+  c_wgt0_dma :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_WGT0] == SLOT_DMA);
+  c_wgt0_ready :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_WGT0] == SLOT_READY);
+  c_wgt0_user :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_WGT0] == SLOT_USER);
+  c_wgt1_free :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_WGT1] == SLOT_FREE);
+  c_wgt1_dma :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_WGT1] == SLOT_DMA);
+  c_wgt1_ready :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_WGT1] == SLOT_READY);
+  c_wgt1_user :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_WGT1] == SLOT_USER);
+  c_par0_free :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_PAR0] == SLOT_FREE);
+  c_par0_dma :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_PAR0] == SLOT_DMA);
+  c_par0_ready :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_PAR0] == SLOT_READY);
+  c_par0_user :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_PAR0] == SLOT_USER);
+  c_par1_free :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_PAR1] == SLOT_FREE);
+  c_par1_dma :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_PAR1] == SLOT_DMA);
+  c_par1_ready :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_PAR1] == SLOT_READY);
+  c_par1_user :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_state[SLOT_PAR1] == SLOT_USER);
+
+endmodule
+
+bind pnp_top pnp_cover u_cover (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_layer_start   (u_seq.u_tiler.i_start),
+    .i_layer_cfg     (u_seq.u_tiler.i_cfg),
+    .i_layer_desc    (u_seq.u_tiler.i_desc),
+    .i_tiler_busy    (u_seq.u_tiler.o_busy),
+    .i_tiler_cfg     (u_seq.u_tiler.cfg_r),
+    .i_group_ob0     (u_seq.u_tiler.ob0_r),
+    .i_band_tr0      (u_seq.u_tiler.band_tr0_r),
+    .i_chunk_ib0     (u_seq.u_tiler.ib0_r),
+    .i_dma_err_valid (dma_err_valid),
+    .i_dma_err_code  (dma_err_code),
+    .i_inval_valid   (seq_inval_valid),
+    .i_inval_code    (seq_inval_code),
+    .i_abort         (cmd_abort),
+    .i_write_busy    (u_dma.u_wr.busy_r),
+    .i_seq_idle      (seq_idle),
+    .i_dma_idle      (dma_idle),
+    .i_bank_valid    (u_spad.req_valid),
+    .i_bank_gnt      (u_spad.gnt),
+    .i_read_slot_free(u_dma.u_rd.slot_free),
+    .i_slot_state    (u_seq.slot_state_r)
+);
