@@ -377,12 +377,13 @@ module pnp_seq
   assign lq_dropped = lq_valid && is_dropped(drop_ctl, lq_head.work.desc_idx);
   assign lq_issue = lq_valid && (!lq_dropped ||
       (lq_head.cont && comp_open && (lq_head.serial == comp_open_serial)));
-  assign o_load_valid = lq_issue && (lq_state == SLOT_FREE);
+  // Offer nothing in the clear cycle: the queues still hold the aborted tasks
+  assign o_load_valid = lq_issue && (lq_state == SLOT_FREE) && !i_clear;
   assign o_load = lq_head.work;
   assign lq_pop = o_load_valid && i_load_ready;
 
   assign sq_dropped = sq_valid && is_dropped(drop_ctl, sq_head.work.desc_idx);
-  assign o_store_valid = sq_valid && !sq_dropped && (sq_state == SLOT_READY);
+  assign o_store_valid = sq_valid && !sq_dropped && (sq_state == SLOT_READY) && !i_clear;
   assign o_store = sq_head.work;
   assign sq_pop = o_store_valid && i_store_ready;
 
