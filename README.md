@@ -18,6 +18,42 @@ weight buffer, a 256-bit AXI4 master and an APB4 register slave.
                                                 pnp_acc (accumulators, output transform) --> pnp_vpu
 ```
 
+## Features
+
+Working today, each exercised by the tests of `make test`:
+
+- APB4 registers, descriptor ring with prefetch, fence and event flags,
+  completion and error interrupts, cycle, MAC-busy and stall counters.
+- INT8 layers in direct 3x3 (stride 1 and 2), Winograd F(2x2,3x3),
+  depthwise 3x3 (stride 1 and 2), 1x1 (stride 1 and 2) and matrix multiply,
+  bit-exact against the reference model; INT8 Winograd output equals direct
+  output.
+- Padding from the zero point, partial right and bottom tiles, channel counts
+  that are not multiples of eight, up to 8,192 input channels.
+- Requantization, ReLU, ReLU6, leaky ReLU, residual add, 2x2 max and average
+  pooling.
+- Resident and streaming loop orders, several bands and weight groups, layers
+  chained through the scratchpad.
+- SLVERR and DECERR reported against their descriptor, invalid-descriptor
+  checks, abort, reset in mid-traffic.
+
+Not built yet: the FP16 datapath and F(4x4,3x3). See `doc/known_issues.rst`.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| MAC array busy from first to last tile, 56x56x64-to-64 INT8 F(2x2), 150-cycle read latency, ready low on 20% of cycles | at least 85% | 99.75% (50,176 of 50,303 cycles) | `make perf` |
+| F(2x2) cycles over direct cycles on that layer | at most 0.5 | 0.420 (57,231 against 136,200) | `make perf` |
+| DMA read bandwidth, long box, 200-cycle read latency | at least 90% | 96.5% | `make dma-bw` |
+| RTL line and branch coverage | at least 90% | 99.8% lines, 99.4% branches | `make coverage` |
+| Mutants killed | 30, at most two waived | 29 killed, 1 waived | `make mutants` |
+| Formal proofs of ordering and ownership | all pass | 12 of 12 tasks | `make formal` |
+| 1x1 INT8 layer with 16 input channels, array busy | none | 41.2% | `measure_1x1_c16` in `make test` |
+
+Synthesis and layout results are in `doc/known_issues.rst`: the full-size
+design does not yet pass `make synth`.
+
 ## Documents
 
 - `doc/interface.rst`: everything seen at the ports and registers, the
@@ -34,10 +70,17 @@ weight buffer, a 256-bit AXI4 master and an APB4 register slave.
 make lint     # Verilator -Wall and slang on the shipped file list
 make elab     # synthesis lint: no latch, loop, undriven or multiply driven net
 make test     # generates the model's cases, runs the model checks and every testbench
+make formal   # SymbiYosys proofs of descriptor ordering and scoreboard ownership
+make coverage # line, branch and cover-point coverage under Verilator
+make mutants  # the mutant table against each unit's tests
+make perf     # the throughput targets on the 56x56x64-to-64 layer
+make synth    # full-size synthesis at the slow corner (outside CI)
+make pnr      # layout of each unit, with `make equiv` for netlist equivalence (outside CI)
 ```
 
 `make test` is the test command; `.ci/run` installs the Python packages and
-runs `make lint`, `make elab` and `make test`. The Python packages are listed
+runs `make lint`, `make elab`, `make test`, `make formal`, `make coverage`
+and `make mutants`. Which tool runs each step is in `tools/README.rst`. The Python packages are listed
 in `dv/model/requirements.txt`.
 
 ## Layout
