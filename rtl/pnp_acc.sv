@@ -56,7 +56,6 @@ module pnp_acc
   typedef struct packed {
     logic buffer;
     logic [ROW_AW-1:0] row;
-    logic add;
     logic acc_last;
     logic [OX_W-1:0] ox;
     logic [OY_W-1:0] oy;
@@ -69,6 +68,7 @@ module pnp_acc
   logic t1_work_r;
   upd_t t1_step_r;
   psums_t t1_psum_r;
+  logic [BUFFERS-1:0] t1_take_r;
   logic t2_valid_r;
   logic t2_work_r;
   upd_t t2_step_r;
@@ -83,6 +83,7 @@ module pnp_acc
   logic [OY_W-1:0] t3_oy_r;
   acc_row_t t3_sum_r;
   acc_row_t t2_sum;
+  acc_row_t t1_old;
 
   // RAM ports per buffer
   logic [BUFFERS-1:0] ram_re;
@@ -125,10 +126,11 @@ module pnp_acc
   logic drained_buf_r;
 
   // Row queue between the RAM and the output transform
-  drow_t rowq_r[ROWQ_DEPTH];
-  logic [ROWQ_AW-1:0] rowq_wr_r;
-  logic [ROWQ_AW-1:0] rowq_rd_r;
+  drow_t [ROWQ_DEPTH-1:0] rowq_r;
   logic [ROWQ_AW:0] rowq_count_r;
+  logic [ROWQ_AW:0] rowq_fill;
+  logic [ROWQ_DEPTH-1:0] rowq_load;
+  logic [ROWQ_DEPTH-1:0] rowq_shift;
   logic rowq_push;
   logic rowq_pop;
   drow_t rowq_in;
@@ -166,7 +168,6 @@ module pnp_acc
   always_comb begin
     t0_step.buffer = i_p_step.buffer;
     t0_step.row = i_p_step.row;
-    t0_step.add = i_p_step.add;
     t0_step.acc_last = i_p_step.acc_last;
     t0_step.ox = i_p_step.ox;
     t0_step.oy = i_p_step.oy;
@@ -202,6 +203,9 @@ module pnp_acc
       t1_step_r <= t0_step;
     end
     if (step_work) begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        t1_take_r[b] <= i_p_step.add & (i_p_step.buffer == 1'(b));
+      end
       t1_psum_r <= i_p_data;
     end
     if (t1_valid_r) begin
@@ -209,7 +213,7 @@ module pnp_acc
     end
     if (t1_work_r) begin
       t2_psum_r <= t1_psum_r;
-      t2_old_r  <= ram_rdata[t1_step_r.buffer];
+      t2_old_r  <= t1_old;
     end
     if (t2_valid_r) begin
       t3_buffer_r <= t2_step_r.buffer;
@@ -223,14 +227,23 @@ module pnp_acc
     end
   end
 
-  // Write the sign-extended sums or add them
+  // Zero the old row of a writing step before it is registered
+  // The add flag selects thousands of bits, so it is decoded with the buffer
+  // select a stage early and leaves the adder stage a plain add.
+  always_comb begin
+    t1_old = '0;
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (t1_take_r[b]) begin
+        t1_old = ram_rdata[b];
+      end
+    end
+  end
+
+  // Add the sign-extended sums
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       for (int l = 0; l < LANES; l++) begin
-        t2_sum[g][l] = ACC_W'(t2_psum_r[g][l]);
-        if (t2_step_r.add) begin
-          t2_sum[g][l] = t2_old_r[g][l] + ACC_W'(t2_psum_r[g][l]);
-        end
+        t2_sum[g][l] = t2_old_r[g][l] + ACC_W'(t2_psum_r[g][l]);
       end
     end
   end
@@ -401,31 +414,37 @@ module pnp_acc
     rowq_in.slot = d1_slot_r;
   end
 
+  // Keep the head in entry 0 and shift on a pop
+  // A shifting queue leaves no read multiplexer in front of the output
+  // transform adders, which are the long path of the drain.
   assign rowq_push = d1_valid_r;
-  assign rowq_head = rowq_r[rowq_rd_r];
+  assign rowq_head = rowq_r[0];
+  assign rowq_fill = rowq_count_r - (ROWQ_AW + 1)'(rowq_pop);
 
-  always_ff @(posedge i_clk) begin
-    if (rowq_push) begin
-      rowq_r[rowq_wr_r] <= rowq_in;
+  always_comb begin
+    for (int e = 0; e < ROWQ_DEPTH; e++) begin
+      rowq_load[e]  = rowq_push & (rowq_fill == (ROWQ_AW + 1)'(e));
+      rowq_shift[e] = rowq_pop & ((ROWQ_AW + 1)'(e + 1) < rowq_count_r);
+    end
+  end
+
+  // The last entry never shifts, and its source index wraps only to stay in range.
+  for (genvar e = 0; e < ROWQ_DEPTH; e++) begin : g_rowq
+    always_ff @(posedge i_clk) begin
+      if (rowq_load[e]) begin
+        rowq_r[e] <= rowq_in;
+      end else if (rowq_shift[e]) begin
+        rowq_r[e] <= rowq_r[(e+1)%ROWQ_DEPTH];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rowq_wr_r <= '0;
-      rowq_rd_r <= '0;
       rowq_count_r <= '0;
     end else if (i_clear) begin
-      rowq_wr_r <= '0;
-      rowq_rd_r <= '0;
       rowq_count_r <= '0;
     end else begin
-      if (rowq_push) begin
-        rowq_wr_r <= rowq_wr_r + 1'b1;
-      end
-      if (rowq_pop) begin
-        rowq_rd_r <= rowq_rd_r + 1'b1;
-      end
       rowq_count_r <= rowq_count_r + (ROWQ_AW + 1)'(rowq_push) - (ROWQ_AW + 1)'(rowq_pop);
     end
   end
@@ -637,6 +656,12 @@ module pnp_acc
   endproperty
   a_rowq_bound :
   assert property (p_rowq_bound);
+
+  property p_rowq_pop_nonempty;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear) rowq_pop |-> rowq_count_r != '0;
+  endproperty
+  a_rowq_pop_nonempty :
+  assert property (p_rowq_pop_nonempty);
 
   property p_drained_pulse;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear) o_drained_valid |=> !o_drained_valid;

@@ -106,7 +106,8 @@ module pnp_vpu
   logic setup_done;
 
   // Beat queue and residual requests
-  bq_t bq_r[BQ_DEPTH];
+  bq_t [BQ_DEPTH-1:0] bq_r;
+  logic [BQ_DEPTH-1:0] bq_load;
   spad_word_t bq_res_r[BQ_DEPTH][WORDS];
   logic [BQ_DEPTH-1:0][WORDS-1:0] bq_have_r;
   logic [BQ_AW:0] bq_wr_r;
@@ -151,7 +152,8 @@ module pnp_vpu
 
   // Packing and the output queue
   logic pack_valid;
-  oq_t oq_r[OQ_DEPTH];
+  oq_t [OQ_DEPTH-1:0] oq_r;
+  logic [OQ_DEPTH-1:0] oq_load;
   logic [OQ_AW:0] oq_wr_r;
   logic [OQ_AW:0] oq_rd_r;
   logic [WORDS-1:0] oq_done_r;
@@ -191,10 +193,22 @@ module pnp_vpu
         + spad_addr_t'(i_drain.x[X_W-1:1]);
   end
 
-  always_ff @(posedge i_clk) begin
-    if (in_accept) begin
-      bq_r[bq_wr_r[BQ_AW-1:0]] <= bq_in;
+  // Write the beat queue as separate registers
+  always_comb begin
+    for (int e = 0; e < BQ_DEPTH; e++) begin
+      bq_load[e] = in_accept & (bq_wr_r[BQ_AW-1:0] == BQ_AW'(e));
     end
+  end
+
+  for (genvar e = 0; e < BQ_DEPTH; e++) begin : g_bq
+    always_ff @(posedge i_clk) begin
+      if (bq_load[e]) begin
+        bq_r[e] <= bq_in;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     for (int w = 0; w < WORDS; w++) begin
       if (rd_wait_r[w][1]) begin
         bq_res_r[rd_idx_r[w][1]][w] <= i_spr_rdata[w];
@@ -548,9 +562,18 @@ module pnp_vpu
   assign oq_head  = oq_r[oq_rd_r[OQ_AW-1:0]];
   assign oq_pop   = ~oq_empty & (&(~oq_head.valid | oq_done_r | i_spw_gnt[WORDS-1:0]));
 
-  always_ff @(posedge i_clk) begin
-    if (pack_valid) begin
-      oq_r[oq_wr_r[OQ_AW-1:0]] <= pack;
+  // Write the output queue as separate registers
+  always_comb begin
+    for (int e = 0; e < OQ_DEPTH; e++) begin
+      oq_load[e] = pack_valid & (oq_wr_r[OQ_AW-1:0] == OQ_AW'(e));
+    end
+  end
+
+  for (genvar e = 0; e < OQ_DEPTH; e++) begin : g_oq
+    always_ff @(posedge i_clk) begin
+      if (oq_load[e]) begin
+        oq_r[e] <= pack;
+      end
     end
   end
 
