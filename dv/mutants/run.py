@@ -42,9 +42,9 @@ def main():
         lines = open(target).read().split("\n")
         number = int(row["line"]) - 1
         if number >= len(lines) or lines[number].strip() != row["old"]:
-            # The line may have moved since the draw: take its one exact match
+            # The line may have moved since the draw: take the exact match nearest to it
             found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-            number = found[0] if len(found) == 1 else len(lines)
+            number = min(found, key=lambda i: abs(i - number)) if found else len(lines)
         if number >= len(lines):
             print(f"GONE     {row['id']} {row['file']}:{row['line']} no longer holds the drawn line", flush=True)
             broken += 1
