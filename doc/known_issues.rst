@@ -65,9 +65,9 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Item
      - State
    * - Full-size synthesis (``make synth``)
-     - fails. The accumulator's row queue (4 x 4,637 bits) and the post-processing's output and beat queues (9,344 and 9,568 bits) are arrays over 4,096 bits outside the RAM wrappers, which the synthesis flow refuses. With that limit raised, as an exploratory run only, the top synthesized to 1,132,020 cells and 648,274 um2, and the accumulator missed timing by 91.6 ps (``t2_step_r`` to ``t3_sum_r``) and 81.3 ps (``rowq_rd_r`` to ``x1_data_r``). This is the first attempt at the clock.
+     - not run since the last fix. The first attempt found the accumulator's row queue and the post-processing's output and beat queues to be arrays over 4,096 bits outside the RAM wrappers, and an accumulator path 91.6 ps short (``t2_step_r`` to ``t3_sum_r``). The second attempt keeps those queues in registers and takes the write-or-add choice one stage earlier: the accumulator alone now has 24.9 ps of slack and the post-processing 0.8 ps, both at the normal memory limit. An exploratory top run before the fix reached 1,132,020 cells and 648,274 um2 and was stopped by the machine's memory limit before its reports.
    * - Unit synthesis (``make synth-units``)
-     - cmd 14.7 ps, dma 5.0 ps, spad 511 ps, seq 11.1 ps, itx 102 ps, ktx 120 ps, mac 10.7 ps of slack; acc and vpu as above. Margins under 15 ps are listed so that later changes watch them.
+     - cmd 14.7 ps, dma 5.0 ps, spad 511 ps, seq 11.1 ps, itx 102 ps, ktx 120 ps, mac 10.7 ps, acc 24.9 ps, vpu 0.8 ps of slack (each unit run alone). The post-processing's worst path runs from the output zero point through a 33-bit add and the saturation; its margin is too thin to survive layout. Margins under 15 ps are listed so that later changes watch them.
    * - Layout (``make pnr``)
      - itx, seq, ktx and mac route with no router DRC violation and positive setup and hold slack at both corners, and their routed netlists are proved equal to the RTL (``make equiv``). cmd fails hold at the fast corner by 75.9 ps on output ports, because one virtual-clock latency serves both corners. dma ends with 219 to 616 router DRC violations near its top edge, cause not found. spad stops at global route with congestion (288 macros at 45% utilization). acc and vpu were not laid out, and the design was not laid out whole.
    * - Netlist simulation
