@@ -52,7 +52,7 @@ Not built yet: the FP16 datapath and F(4x4,3x3). See `doc/known_issues.rst`.
 | 1x1 INT8 layer with 16 input channels, array busy | none | 41.2% | `measure_1x1_c16` in `make test` |
 
 Synthesis and layout results are in `doc/known_issues.rst`. Every unit
-synthesizes alone with positive slack at 400 MHz (`make synth-units`); the
+synthesized alone by the command of `make synth-units` has positive slack at 400 MHz; the
 full-size design has not passed `make synth` yet, and four of the seven
 units laid out pass `make pnr`.
 
