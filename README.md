@@ -46,7 +46,7 @@ Not built yet: the FP16 datapath and F(4x4,3x3). See `doc/known_issues.rst`.
 | MAC array busy from first to last tile, 56x56x64-to-64 INT8 F(2x2), 150-cycle read latency, ready low on 20% of cycles | at least 85% | 99.75% (50,176 of 50,303 cycles) | `make perf` |
 | F(2x2) cycles over direct cycles on that layer | at most 0.5 | 0.420 (57,231 against 136,200) | `make perf` |
 | DMA read bandwidth, long box, 200-cycle read latency | at least 90% | 96.5% | `make dma-bw` |
-| RTL line and branch coverage | at least 90% | 99.8% lines, 99.4% branches | `make coverage` |
+| RTL line and branch coverage | at least 90% | 99.8% lines, 99.7% branches | `make coverage` |
 | Mutants killed | 30, at most two waived | 29 killed, 1 waived | `make mutants` |
 | Formal proofs of ordering and ownership | all pass | 12 of 12 tasks | `make formal` |
 | 1x1 INT8 layer with 16 input channels, array busy | none | 41.2% | `measure_1x1_c16` in `make test` |
