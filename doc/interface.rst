@@ -433,6 +433,10 @@ as zero.
      - [15:0]
      - RELU6_MAX
      - INT8 ReLU6 clip level before ZP_OUT, signed
+   * - 23
+     - [31:16]
+     - STRIP_TILES
+     - column strip width in output tile columns, even; 0 for the whole width
    * - 24
      - [31:0]
      - FP_LEAKY
@@ -492,6 +496,8 @@ P is 1 with PAD, else 0.
      - tile: 16 x 1 in direct, depthwise, 1x1 and matrix multiply; 2 x 2 in F(2x2); 4 x 4 in F(4x4)
    * - TC, TR
      - ceil(OUT_W/TW) tile columns, ceil(OUT_H/TH) tile rows; with pooling in a direct mode TR is 2*PH, the rows that pooling windows use
+   * - ST
+     - strip width in tile columns: STRIP_TILES, or TC when STRIP_TILES is 0 or at least TC
    * - PW, PH
      - pooled size floor(OUT_W/2) x floor(OUT_H/2)
    * - pair bytes
@@ -499,7 +505,7 @@ P is 1 with PAD, else 0.
    * - band input rows
      - (BAND_ROWS*TH - 1)*S + K
    * - band input columns
-     - (TC*TW - 1)*S + K
+     - (ST*TW - 1)*S + K
    * - words per row
      - ceil(pixels/2) in INT8, pixels in FP16
 
@@ -556,6 +562,9 @@ number in ERR_CODE[15:8]. An invalid descriptor is an error like any other
    * - 13
      - PITCH
      - a region's row pitch is below its words per row (also for a region of one row), or its plane pitch below rows times row pitch while it holds more than one plane
+   * - 14
+     - STRIP
+     - STRIP_TILES is odd
 
 Memory formats
 --------------
@@ -659,11 +668,11 @@ set.
    * - RES
      - BLOCKS (resident); OB (streaming)
      - BAND_ROWS*TH
-     - TC*TW
+     - ST*TW
    * - OUT
      - BLOCKS (resident); OB (streaming)
      - BAND_ROWS*TH, halved with pooling
-     - TC*TW, halved with pooling
+     - ST*TW, halved with pooling
 
 Depthwise layers hold BLOCKS planes in IN as well (resident order).
 
@@ -691,7 +700,8 @@ Tiles and bands
 The output is cut into tiles of TW x TH pixels and the tile rows into bands
 of BAND_ROWS tile rows (the last band may be shorter). Band b covers output
 rows from ``b*BAND_ROWS*TH``. Its input rows start at image row
-``b*BAND_ROWS*TH*S - P`` and its input columns at image column ``-P``;
+``b*BAND_ROWS*TH*S - P`` and its input columns at image column ``-P`` (see
+Column strips for a strip other than the first);
 the input band covers whole tiles, so partial right and bottom tiles are
 computed in full from padding. Pixels outside the image read as the padding
 value: ZP_IN in every byte in INT8, +0.0 in FP16. Pad-only rows cost no AXI
@@ -764,6 +774,21 @@ sums carry from chunk to chunk. The band's output, every output block, is
 stored after its last batch. The streaming order places layers whose weights
 or input band do not fit the resident order, at the cost of loading the
 input once per output block.
+
+Column strips
+~~~~~~~~~~~~~
+
+A layer too wide for its regions is cut into column strips of ST tile
+columns, left to right. The last strip may be narrower. The block runs the
+layer's loop order once per strip, as if the strip were the whole image, so
+in the resident order each weight group is loaded again for every strip.
+Strip s covers tile columns ``s*ST`` to ``min((s+1)*ST, TC) - 1``. Its input
+columns start at image column ``s*ST*TW*S - P``, and it reads the halo
+columns that a band reads as halo rows, padded where they fall outside the
+image. Batches never cross a strip, and each band of a strip stores only the
+strip's output columns. Strips change no output bit, and every output pixel
+block is still written exactly once. Because ST is even, a strip starts at an
+even tile column and at an even output pixel.
 
 Loads, computation and stores of neighbouring bands and layers overlap. The
 block keeps every region's data intact while a unit still needs it: a load
@@ -847,36 +872,109 @@ With ``|w|, |x| <= 128``:
 FP16
 ~~~~
 
-FP16 layers take IEEE binary16 inputs and weights, compute in IEEE binary32
-with round-to-nearest-even (RNE) at each point named below, keep subnormals
-everywhere (no flush to zero) and write binary16 outputs.
+FP16 layers take IEEE binary16 inputs, weights and residuals, compute in IEEE
+binary32 at the points named below, and write binary16 outputs. Subnormals are
+kept everywhere, in operands and in results. ``RNE32(x)`` rounds an exact
+value x to binary32 with round-to-nearest-even, gradual underflow and overflow
+to infinity, and ``RNE16`` does the same to binary16. Conversion from FP16 to
+FP32 is exact. A finite value is written as ``(-1)^s * m * 2^q`` with integer
+m: in FP32, ``m = (e != 0)*2^23 + f`` and ``q = max(e, 1) - 150``; in FP16,
+``m = (e != 0)*2^10 + f`` and ``q = max(e, 1) - 25``.
 
-#. Transformed operands. In Winograd modes the input transform ``B^T d B``
-   and the kernel transform ``G g G^T`` are computed in FP32: first the
-   columns (``B^T d``, ``G g``), then the rows. Each element is the sum of its
-   terms in increasing index order, each term ``c * value`` rounded to FP32
-   (exact for c = ±1, ±2, ±4), each addition rounded to FP32. The entries of
-   G are the FP32 values nearest to their fractions. Transformed operands are
-   FP32, so they carry an 8-bit exponent and a 24-bit significand. In direct
-   modes the operands are the FP16 values themselves.
-#. Products are exact: each FP16 lane uses four 12x12 cells as one 24x24
-   significand multiplier.
-#. Accumulation. In each cycle an output channel takes the products of two
-   input lanes (0 and 1, then 2 and 3, 4 and 5, 6 and 7): their exact sum is
-   rounded once to FP32 and added to the FP32 accumulator with one rounding.
-   Passes follow the loop order (input block, then tap or position round).
-#. The output transform ``A^T M A`` is computed in FP32 like step 1.
-#. Post-processing: ``t = RNE32(acc + bias)``, ``t = RNE32(t * scale)``; with
-   RES, ``t = RNE32(t + RNE32(res * FP_RES_SCALE))``; ReLU gives
-   ``t > 0 ? t : +0``, ReLU6 clips that at 6.0, leaky ReLU gives
-   ``t < 0 ? RNE32(t * FP_LEAKY) : t``; the output is ``RNE16(t)`` with
-   overflow to infinity.
-#. Pooling on the FP16 outputs: max (a NaN in the window gives NaN; -0 is
-   below +0), or average
-   ``RNE16(RNE32(RNE32(a + b) + RNE32(c + d)) * 0.25)``.
+For each output pixel and output channel o the block computes:
 
-F(4x4,3x3) uses the matrices from the interpolation points 0, 1, -1, 2, -2
-and infinity:
+#. Transformed operands. In the direct modes (direct 3x3, depthwise, 1x1 and
+   matrix multiply) the operands are the FP16 inputs and weights converted to
+   FP32. In the Winograd modes, ``V = B^T d B`` and ``U = G g G^T`` are
+   computed exactly and rounded once, ``V = RNE32(exact)`` and
+   ``U = RNE32(exact)``, element by element. Only the terms whose
+   coefficient is nonzero are read. F(2x2) uses the exact G. F(4x4) uses G
+   with its fractions replaced by their nearest FP32 values: 1/6 by
+   0x3E2AAAAB, 1/12 by 0x3DAAAAAB and 1/24 by 0x3D2AAAAB (1/4 is exact). The
+   exact value then still has a finite binary expansion.
+#. Dot products. For each position (Winograd) or tap (direct), output channel
+   o takes the eight exact products ``V[i] * U[o][i]`` of its input lanes and
+   sums them with one rounding, ``FSUM`` below with P = 48. Input lanes at or
+   beyond IN_C contribute +0 (both operands are +0). In depthwise layers
+   every product between different lanes is +0 whatever its operands, so a
+   special value in one channel never reaches another.
+#. Accumulation. The first pass into an accumulator entry stores the dot
+   product as it is; every later pass adds it with one binary32 addition,
+   ``acc = RNE32(acc + dot)``. Passes follow the loop order: input blocks in
+   ascending order (chunk by chunk in the streaming order) and, within an
+   input block, taps 0 to 8. In F(4x4) each position round has its own
+   entries.
+#. Output transform. In the Winograd modes each output is ``FSUM`` with
+   P = 24 of the terms ``A^T[a][i] * M[i][j] * A^T[b][j]`` whose coefficient
+   is nonzero. Every coefficient is a signed power of two, so a term is the
+   FP32 accumulator value ``M[i][j]`` with its exponent raised by k and its
+   sign changed with the coefficient. In the direct modes the output is the
+   accumulator value.
+#. Post-processing, with y the result of step 4 and bias, scale the FP32
+   values of the parameter record:
+
+   - ``t = RNE32(y + bias[o])``, then ``t = RNE32(t * scale[o])``;
+   - with RES, ``t = RNE32(t + RNE32(r * FP_RES_SCALE))``, where r is the
+     residual's FP16 value of the same pixel and channel;
+   - ReLU gives t when t is above zero or NaN, and +0 otherwise. ReLU6 gives
+     the ReLU result, or 6.0 where that is above 6.0. Leaky ReLU gives
+     ``RNE32(t * FP_LEAKY)`` when t is below zero and t otherwise, so NaN and
+     -0 pass;
+   - the output is ``RNE16(t)``.
+#. Pooling on the FP16 outputs a, b, c and d of the window pixels (x, y),
+   (x+1, y), (x, y+1) and (x+1, y+1): max gives NaN if any of them is NaN and
+   otherwise the largest, with -0 below +0. Average gives
+   ``RNE16(RNE32(RNE32(RNE32(a + b) + RNE32(c + d)) * 0.25))``.
+
+Output lanes at or beyond OUT_C are written as 0x0000.
+
+Fused sum
+^^^^^^^^^
+
+``FSUM`` adds n terms with one rounding. Each term is NaN, an infinity, or a
+finite value ``(-1)^s * m * 2^q`` with ``0 <= m < 2^P`` (m = 0 is a zero of
+sign s). A product of two FP32 operands has ``m = m_a * m_b``,
+``q = q_a + q_b`` and the sign ``s_a xor s_b``; it is NaN when either
+operand is NaN or an infinity meets a zero, and otherwise infinite when
+either operand is infinite. The result is found in this order:
+
+#. If a term is NaN, or there are infinite terms of both signs, the result
+   is NaN. Otherwise, if a term is infinite, the result is that infinity.
+#. If every term has m = 0, the result is -0 when every term is -0, and +0
+   otherwise.
+#. The anchor is ``Q = max(q + P)`` over the terms with m above zero, and the
+   window's least significant bit has weight ``2^L`` with ``L = Q - P - 3``
+   (three guard bits). Each term's magnitude is truncated to a multiple of
+   ``2^L``, and a sticky bit that is 1 when the truncation lost anything is
+   appended below it: ``A = 2*floor(m * 2^(q - L)) + sticky``. The sign is
+   applied after the sticky bit, so a negative term's sticky bit counts
+   negative. ``S`` is the exact integer sum of the signed A of every term.
+#. The result is ``RNE32(S * 2^(L - 1))``, or +0 when S is 0.
+
+The exact transforms of step 1 follow rules 1 and 2 for special values and
+zeros, with each term's sign the sign of its coefficient times the sign of
+its input. An exact sum of zero from nonzero terms is +0.
+
+Special values
+^^^^^^^^^^^^^^
+
+A NaN input or weight gives NaN at every output whose computation reads it,
+and every NaN output is written as 0x7E00. Because zero-coefficient terms are
+not read, a NaN or an infinity at a Winograd tile corner reaches only the
+positions and outputs whose terms read that corner. In the direct modes an
+infinite input gives an infinity, or NaN where it meets a zero weight or an
+opposite infinity. In the Winograd modes the transforms add and subtract
+neighbouring pixels, so an infinite input can give NaN at outputs of a tile
+whose input window holds it, where direct mode gives an infinity. Finite FP16
+inputs never overflow the FP32 transformed operands: in F(4x4), ``|V|`` stays
+below ``100 * 65,504``.
+
+Winograd matrices
+^^^^^^^^^^^^^^^^^
+
+F(2x2,3x3) uses B^T and A^T of the INT8 section and
+``G = [1 0 0; 1/2 1/2 1/2; 1/2 -1/2 1/2; 0 0 1]``. F(4x4,3x3) uses the
+matrices from the interpolation points 0, 1, -1, 2, -2 and infinity:
 
 .. code-block:: text
 
@@ -887,20 +985,41 @@ and infinity:
          [ 0  2 -1 -2  1  0 ]       [  1/24 -1/12  1/6  ]
          [ 0  4  0 -5  0  1 ]       [   0     0     1   ]
 
-Special values. A NaN input or weight gives NaN at every output whose
-computation reads it; a NaN output is written as 0x7E00. In direct modes an
-infinite input gives an infinity, or NaN where it meets a zero weight or an
-opposite infinity. In Winograd modes the transforms add and subtract
-neighbouring pixels, so an infinite input can give NaN at any output of a
-tile whose input window holds it, where direct mode gives an infinity.
-Depthwise layers force every product between different lanes to +0 whatever
-its operands, so a special value in one channel never reaches another.
+Position ``p = 6*i + j`` is row i, column j of the 6x6 Winograd domain
+(``p = 4*i + j`` in F(2x2)). F(4x4) delivers the 36 positions in three
+rounds: positions 0 to 15, 16 to 31 and 32 to 35. Each round is a pass with
+its own weight set, so a tile takes three passes per (output block, input
+block) pair.
 
-The FP16 Winograd modes meet these accuracy bounds against a float64 direct
+F(4x4) computes a batch of 16 tiles per weight set where the requirements'
+array takes 64. A tile's 36 positions take three accumulator rows, so 64
+tiles would need 2,304 accumulator entries per channel block against the
+1,024 that the accumulator holds. Sixteen tiles are the largest power of two
+that fits, and a 16-tile pass still keeps the array busy for 64 cycles, which
+is long enough to load the next weight set.
+
+Accuracy
+^^^^^^^^
+
+The FP16 Winograd modes meet these bounds against a float64 direct
 convolution of the same inputs, on uniform random layers: the largest
 absolute error divided by the sum of the absolute products over the
 receptive field stays below 2^-9 for F(2x2,3x3) and below 2^-7 for
 F(4x4,3x3).
+
+FP16 throughput
+^^^^^^^^^^^^^^^
+
+An FP16 step takes four array cycles, because the 1,024 cells form 256 FP16
+multipliers. The accumulator drains FP16 layers at one output pixel by eight
+channels a cycle, a quarter of the INT8 rate. An F(2x2) batch of 64 tiles
+takes 256 array cycles per pass, the same as the drain of its 256 pixels, so
+F(2x2) and direct 3x3 layers never wait on the drain. A four-pixel FP16 drain
+would need four times the FP32 output-transform and post-processing
+hardware. FP16 1x1 and matrix multiply layers with fewer than four input
+blocks, and F(4x4) layers with one input block, wait on the drain. A change
+of format between consecutive layers lets the array empty first, which costs
+about ten cycles.
 
 AXI4 master
 -----------

@@ -60,6 +60,10 @@ package pnp_pkg;
 
   // Fixed latency from a step leaving the input transform to its sums leaving the array
   localparam int unsigned MAC_LAT = 3;
+  localparam int unsigned MAC_LAT_FP = 9;
+
+  // An FP16 step occupies the array for this many cycles
+  localparam int unsigned FP_STEP_CYCLES = 4;
 
   // A requester other than the input transform wins a bank after this many lost cycles
   localparam int unsigned SPAD_AGE_MAX = 8;
@@ -156,7 +160,8 @@ package pnp_pkg;
     INV_REGION_FIT  = 8'd10,
     INV_OVERLAP     = 8'd11,
     INV_GROUP_FIT   = 8'd12,
-    INV_PITCH       = 8'd13
+    INV_PITCH       = 8'd13,
+    INV_STRIP       = 8'd14
   } inval_e;
 
   // Scoreboard slots
@@ -246,6 +251,7 @@ package pnp_pkg;
     logic [1:0][SPAD_AW-1:0] out_base;
     logic [15:0] out_rp;
     logic [15:0] out_pp;
+    logic [15:0] strip_tiles;
   } desc_t;
 
   // Field positions of the 128-byte descriptor, as 32 little-endian words
@@ -295,6 +301,7 @@ package pnp_pkg;
     d.post.leaky_shift = w[22][13:8];
     d.post.leaky_mult = w[22][31:16];
     d.post.relu6_max = w[23][15:0];
+    d.strip_tiles = w[23][31:16];
     d.post.fp_leaky = w[24];
     d.post.fp_res_scale = w[25];
     d.in_base[0] = w[26][15:0];
@@ -416,13 +423,18 @@ package pnp_pkg;
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [WSUM_W-1:0] wsum_t;
 
-  typedef elem_t [GROUPS-1:0][LANES-1:0] vin_t;
-  typedef wreg_t [LANES-1:0][LANES-1:0] wset_t;
+  // Array operand: an INT8 value sign-extended from ELEM_W (inputs) or WREG_W
+  // (weights) bits, or the bits of an FP32 value in FP16 layers
+  typedef logic [31:0] opnd_t;
+
+  typedef opnd_t [GROUPS-1:0][LANES-1:0] vin_t;
+  typedef opnd_t [LANES-1:0][LANES-1:0] wset_t;
   typedef psum_t [GROUPS-1:0][LANES-1:0] psums_t;
   typedef wsum_t [LANES-1:0] wsums_t;
 
   // Drain beat: four output pixels by eight channels. In a row beat the
   // pixels are (x..x+3, y); in a quad beat (x, y), (x+1, y), (x, y+1), (x+1, y+1).
+  // An FP16 beat is one pixel (x, y) in data[0], as FP32 bits in [31:0].
   typedef struct packed {
     acc_t [DRAIN_PX-1:0][LANES-1:0] data;
     logic [12:0] x;

@@ -97,6 +97,7 @@
 #define PNP_INV_OVERLAP     11u
 #define PNP_INV_GROUP_FIT   12u
 #define PNP_INV_PITCH       13u
+#define PNP_INV_STRIP       14u
 
 /* Descriptor: 32 little-endian 32-bit words, 128 bytes */
 #define PNP_DESC_BYTES 128u
@@ -221,6 +222,8 @@
 /* Word 23 */
 #define PNP_DESC_RELU6_MAX_SHIFT 0u
 #define PNP_DESC_RELU6_MAX_MASK  0x0000FFFFu
+#define PNP_DESC_STRIP_TILES_SHIFT 16u
+#define PNP_DESC_STRIP_TILES_MASK  0xFFFF0000u
 
 /* Words 26 to 31: two bases, or row and plane pitch, in scratchpad words */
 #define PNP_DESC_BASE0_SHIFT 0u
