@@ -2,8 +2,12 @@ rtl/pnp_pkg.sv
 rtl/pnp_dma_pkg.sv
 rtl/pnp_ktx_pkg.sv
 rtl/pnp_seq_pkg.sv
+rtl/pnp_fp_pkg.sv
 rtl/pnp_ram_1p.sv
 rtl/pnp_ram_2p.sv
+rtl/pnp_fp_norm.sv
+rtl/pnp_fp_add.sv
+rtl/pnp_fp_mul.sv
 rtl/pnp_cmd_count64.sv
 rtl/pnp_cmd_fifo.sv
 rtl/pnp_cmd_satcount.sv

@@ -1,0 +1,88 @@
+// FP32 multiplier
+
+module pnp_fp_mul
+  import pnp_fp_pkg::*;
+(
+    input  logic        i_clk,
+    input  logic        i_en,
+    input  logic [31:0] i_a,
+    input  logic [31:0] i_b,
+    output logic [31:0] o_prod
+);
+
+  typedef enum logic [1:0] {
+    KIND_FINITE,
+    KIND_NAN,
+    KIND_INF
+  } kind_e;
+
+  logic a_zero;
+  logic b_zero;
+  logic a_inf;
+  logic b_inf;
+  kind_e kind;
+  logic [7:0] a_exp;
+  logic [7:0] b_exp;
+
+  logic [47:0] s1_product_r;
+  logic signed [9:0] s1_exp_r;
+  logic s1_sign_r;
+  kind_e s1_kind_r;
+
+  logic [31:0] rounded;
+  logic [31:0] s2_prod_r;
+  logic [31:0] s3_prod_r;
+
+  // Classify the operands
+  assign a_zero = i_a[30:0] == '0;
+  assign b_zero = i_b[30:0] == '0;
+  assign a_inf  = fp32_is_inf(i_a);
+  assign b_inf  = fp32_is_inf(i_b);
+
+  always_comb begin
+    kind = KIND_FINITE;
+    if (fp32_is_nan(i_a) || fp32_is_nan(i_b) || (a_inf && b_zero) || (b_inf && a_zero)) begin
+      kind = KIND_NAN;
+    end else if (a_inf || b_inf) begin
+      kind = KIND_INF;
+    end
+  end
+
+  // Multiply the significands; the exponents of the products' units add
+  assign a_exp = (i_a[30:23] == '0) ? 8'd1 : i_a[30:23];
+  assign b_exp = (i_b[30:23] == '0) ? 8'd1 : i_b[30:23];
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      s1_product_r <= {i_a[30:23] != '0, i_a[22:0]} * {i_b[30:23] != '0, i_b[22:0]};
+      s1_exp_r <= 10'(a_exp) + 10'(b_exp) - 10'sd300;
+      s1_sign_r <= i_a[31] ^ i_b[31];
+      s1_kind_r <= kind;
+    end
+  end
+
+  // Normalize and round
+  pnp_fp_norm #(
+      .W (48),
+      .EW(10)
+  ) u_norm (
+      .i_sign(s1_sign_r),
+      .i_mag (s1_product_r),
+      .i_exp (s1_exp_r),
+      .o_fp32(rounded)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      case (s1_kind_r)
+        KIND_NAN: s2_prod_r <= FP32_QNAN;
+        KIND_INF: s2_prod_r <= {s1_sign_r, 31'h7F800000};
+        default:  s2_prod_r <= rounded;
+      endcase
+      s3_prod_r <= s2_prod_r;
+    end
+  end
+
+  assign o_prod = s3_prod_r;
+
+endmodule
