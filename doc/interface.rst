@@ -788,7 +788,9 @@ columns that a band reads as halo rows, padded where they fall outside the
 image. Batches never cross a strip, and each band of a strip stores only the
 strip's output columns. Strips change no output bit, and every output pixel
 block is still written exactly once. Because ST is even, a strip starts at an
-even tile column and at an even output pixel.
+even tile column and at an even output pixel. With pooling and an odd OUT_W, a last
+strip can hold no pooled column (direct 3x3 with OUT_W 33 and STRIP_TILES 2,
+for example). Such a strip is skipped, because it has nothing to store.
 
 Loads, computation and stores of neighbouring bands and layers overlap. The
 block keeps every region's data intact while a unit still needs it: a load

@@ -74,6 +74,7 @@ module pnp_seq_check
   logic [2:0] tw_log_r;
   logic [1:0] th_log_r;
   logic [17:0] tc_r;
+  logic [17:0] stc_r;
   // Tile rows past 4,096 cannot pass the size check
   /* verilator lint_off UNUSEDSIGNAL */
   logic [17:0] tr_r;
@@ -90,7 +91,7 @@ module pnp_seq_check
   logic [5:0] pair_words_r;
   logic [17:0] dst_w_r;
   logic [17:0] dst_h_r;
-  logic [13:0] fail_r;
+  logic [14:0] fail_r;
 
   // Products
   logic [PRODUCTS-1:0][PROD_W-1:0] prod_r;
@@ -145,7 +146,7 @@ module pnp_seq_check
   assign tile_w = 18'd1 << tw_log_r;
   assign tile_h = 18'd1 << th_log_r;
   assign h_eff  = (desc_r.post.pool != POOL_NONE) ? {out_h_r[17:1], 1'b0} : out_h_r;
-  assign res_px = tc_r << tw_log_r;
+  assign res_px = stc_r << tw_log_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -161,6 +162,7 @@ module pnp_seq_check
       tw_log_r <= '0;
       th_log_r <= '0;
       tc_r <= '0;
+      stc_r <= '0;
       tr_r <= '0;
       band_in_rows_r <= '0;
       band_in_cols_r <= '0;
@@ -240,19 +242,23 @@ module pnp_seq_check
               (desc_r.band_rows[0] && direct_r && (desc_r.post.pool != POOL_NONE));
           fail_r[4'(INV_BLOCKS)] <= (desc_r.blocks == 0) ||
               (!desc_r.stream && (desc_r.blocks > 8'(BLOCKS_MAX)));
+          fail_r[4'(INV_STRIP)] <= desc_r.strip_tiles[0];
           prod_idx_r <= '0;
           prod_issued_r <= 1'b0;
           state_r <= CK_MUL;
         end
 
-        // Products one after another through the serial multiplier
+        // Products one after another through the serial multiplier; the regions
+        // hold one column strip, and the sizes below settle long before the products end
         CK_MUL: begin
+          stc_r <= ((desc_r.strip_tiles == 0) || (18'(desc_r.strip_tiles) >= tc_r)) ? tc_r :
+              18'(desc_r.strip_tiles);
           in_wpr_r <= desc_r.fp16 ? band_in_cols_r : (band_in_cols_r + 18'd1) >> 1;
           res_wpr_r <= desc_r.fp16 ? res_px : (res_px + 18'd1) >> 1;
           out_wpr_r <= (desc_r.post.pool != POOL_NONE) ?
               (desc_r.fp16 ? res_px >> 1 : ((res_px >> 1) + 18'd1) >> 1) :
               (desc_r.fp16 ? res_px : (res_px + 18'd1) >> 1);
-          band_in_cols_r <= (((tc_r << tw_log_r) - 18'd1) << desc_r.stride2) + k_size;
+          band_in_cols_r <= (((stc_r << tw_log_r) - 18'd1) << desc_r.stride2) + k_size;
           if (!prod_issued_r) begin
             prod_issued_r <= 1'b1;
           end else if (!mul_busy) begin
@@ -269,7 +275,7 @@ module pnp_seq_check
 
         // Whole tile rows (or row pairs) per batch, without a divider
         CK_BATCH: begin
-          if ((batch_step == 0) || (tc_r > 18'(batch_max)) ||
+          if ((batch_step == 0) || (stc_r > 18'(batch_max)) ||
               (batch_sum_r + 9'(batch_step) > 9'(batch_max))) begin
             state_r <= CK_EXT;
           end else begin
@@ -390,7 +396,8 @@ module pnp_seq_check
 
   // Batch limits: 64 tiles, 16 in F(4x4), two rows a step with pooled pairs
   assign batch_max = (desc_r.mode == MODE_WINO4) ? 8'd16 : 8'(BATCH_MAX);
-  assign batch_step = (direct_r && (desc_r.post.pool != POOL_NONE)) ? 8'(tc_r << 1) : 8'(tc_r);
+  assign batch_step = (stc_r > 18'(BATCH_MAX)) ? 8'd0 :
+      ((direct_r && (desc_r.post.pool != POOL_NONE)) ? 8'(stc_r << 1) : 8'(stc_r));
 
   // Region extents, as offsets of the last word from the base
   assign in_off_c = EXT_W'(prod_r[P_IN_PLANES]) + EXT_W'(prod_r[P_IN_ROWS]) + EXT_W'(in_wpr_r) -
@@ -493,7 +500,7 @@ module pnp_seq_check
   always_comb begin
     first_code = inval_e'(8'd0);
     any_fail   = 1'b0;
-    for (int n = int'(INV_PITCH); n >= int'(INV_MODE); n--) begin
+    for (int n = int'(INV_STRIP); n >= int'(INV_MODE); n--) begin
       logic bad;
       unique case (n)
         int'(INV_REGION_FIT): bad = fit_fail_r;
@@ -547,6 +554,7 @@ module pnp_seq_check
       cfg_r.ib <= BLK_W'(ib_r);
       cfg_r.ob <= BLK_W'(ob_r);
       cfg_r.batch_rows <= CNT_W'(batch_rows_r);
+      cfg_r.strip_tc <= TILE_W'(stc_r);
       cfg_r.pair_words <= pair_words_r;
       cfg_r.group_pair_words <= 16'(prod_r[P_OB_WORDS]);
       cfg_r.in_mask_last <= (desc_r.in_c[2:0] == 3'd0) ? '1 :

@@ -36,6 +36,13 @@ module pnp_seq_comp
   localparam int unsigned ROUND_ROWS = 16;
   localparam int unsigned TASKS_W = 4;
 
+  // A step reaches the array this many cycles after its retire
+  localparam int unsigned RETIRE_LEAD = 1;
+  localparam int unsigned FLUSH_INT8 = RETIRE_LEAD + MAC_LAT;
+  localparam int unsigned FLUSH_FP16 = RETIRE_LEAD + MAC_LAT_FP;
+  localparam int unsigned FLUSH_W = $clog2(FLUSH_FP16 + 1);
+  localparam int unsigned GAP_W = $clog2(FP_STEP_CYCLES);
+
   typedef enum logic [1:0] {
     S_IDLE,
     S_WAIT,
@@ -77,6 +84,9 @@ module pnp_seq_comp
   logic job_sent_r;
   logic kset_stale_r;
   logic last_fp16_r;
+  logic [FLUSH_W-1:0] flush_r;
+  logic [GAP_W-1:0] gap_r;
+  logic fired_fp16_r;
   logic [TASKS_W-1:0] tasks_out_r;
   logic open_r;
   serial_t open_serial_r;
@@ -169,8 +179,9 @@ module pnp_seq_comp
   assign kreq_fire = o_kreq_valid && i_kreq_ready;
   assign kp_next = (kreq_fire && k_last_pass) ? !kp_r : kp_r;
 
-  // Format change: let the array empty first
-  assign s_fmt_hold = (sc.fp16 != last_fp16_r) && (tasks_out_r != 0);
+  // Hold the first step of a new format until every step of the old one has retired and
+  // left the array, so results of the two formats never meet at the accumulator
+  assign s_fmt_hold = (sc.fp16 != last_fp16_r) && ((tasks_out_r != 0) || (flush_r != 0));
 
   // Pass start: shadow set loaded, buffer drained, job queued
   assign s_go = (s_state_r == S_WAIT) && i_kset_full && !kset_stale_r && !s_fmt_hold &&
@@ -190,7 +201,7 @@ module pnp_seq_comp
     o_job.mode = sc.mode;
     o_job.fp16 = sc.fp16;
     o_job.tiles = st.tiles;
-    o_job.tile_cols = 11'(sc.tc);
+    o_job.tile_cols = st.tile_cols;
     o_job.pool_pairs = sc.pool_pairs;
     o_job.post = sd.post;
     o_job.desc_idx = sc.desc_idx;
@@ -239,7 +250,8 @@ module pnp_seq_comp
     o_step.idle = (s_state_r == S_PAD);
   end
 
-  assign o_step_valid = (s_state_r == S_PAD) || (s_state_r == S_STEP);
+  // An FP16 step holds the array for FP_STEP_CYCLES cycles
+  assign o_step_valid = ((s_state_r == S_PAD) || (s_state_r == S_STEP)) && (gap_r == 0);
   assign step_fire = o_step_valid && i_step_ready;
 
   always_ff @(posedge i_clk) begin
@@ -273,6 +285,9 @@ module pnp_seq_comp
       job_sent_r <= 1'b0;
       kset_stale_r <= 1'b0;
       last_fp16_r <= 1'b0;
+      flush_r <= '0;
+      gap_r <= '0;
+      fired_fp16_r <= 1'b0;
       tasks_out_r <= '0;
       open_r <= 1'b0;
       open_serial_r <= '0;
@@ -322,6 +337,19 @@ module pnp_seq_comp
         job_sent_r <= 1'b1;
       end
       if (i_drained_valid) busy_r[i_drained_buf] <= 1'b0;
+
+      // Array occupancy after each retire and FP16 step
+      if (i_retire_valid) begin
+        flush_r <= last_fp16_r ? FLUSH_W'(FLUSH_FP16) : FLUSH_W'(FLUSH_INT8);
+      end else if (flush_r != 0) begin
+        flush_r <= flush_r - 1'b1;
+      end
+      if (step_fire) fired_fp16_r <= o_step.fp16;
+      if (step_fire && o_step.fp16) begin
+        gap_r <= GAP_W'(FP_STEP_CYCLES - 1);
+      end else if (gap_r != 0) begin
+        gap_r <= gap_r - 1'b1;
+      end
 
       // Tasks issued and not yet retired
       tasks_out_r <= tasks_out_r + TASKS_W'(task_done) -
@@ -439,6 +467,12 @@ module pnp_seq_comp
                    o_job_valid && !i_job_ready |=> o_job_valid && $stable(
       o_job
   ));
+
+  // FP16 steps keep their spacing, and a format change waits for an empty array
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   step_fire && o_step.fp16 |=> !o_step_valid [* (FP_STEP_CYCLES - 1)]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   step_fire && (o_step.fp16 != fired_fp16_r) |-> (tasks_out_r == 0) && (flush_r == 0));
 
   // Steps of a buffer only after its job, and the array never runs ahead of the retire count
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -30,8 +30,9 @@ module pnp_seq_tiler
   localparam int unsigned SEG_WINO4 = 16;
   localparam int unsigned PAR_WORDS = LANES * 16 / (PBUF_WW / 8);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     T_IDLE,
+    T_STRIP,
     T_GROUP,
     T_LSTART,
     T_LGROUP,
@@ -68,6 +69,20 @@ module pnp_seq_tiler
   addr_t grp_in_addr_r;
   addr_t grp_res_addr_r;
   addr_t grp_out_addr_r;
+
+  // Column strip and the next one
+  logic strip_done;
+  tile_t strip_tc0;
+  tile_t strip_ntc;
+  cnt_t strip_rows;
+  tile_t next_tc0;
+  tile_t next_ntc;
+  logic signed [DIM_W:0] in_x0;
+  logic [DIM_W-1:0] in_cols;
+  logic signed [DIM_W:0] next_in_x0;
+  logic [DIM_W-1:0] next_in_cols;
+  tile_t store_col0;
+  tile_t store_cols;
 
   // Band
   tile_t band_tr0_r;
@@ -113,6 +128,7 @@ module pnp_seq_tiler
   logic [DIM_W-1:0] k_size;
   logic is_dw;
   logic stop_now;
+  logic strip_next;
   logic seg_mode;
   cnt_t seg_cols;
   tile_t tr_left;
@@ -121,6 +137,7 @@ module pnp_seq_tiler
   cnt_t nrows_next;
   cnt_t ncols_next;
   logic last_band;
+  logic last_strip;
   logic last_group;
   logic last_ob_group;
   logic last_ob_layer;
@@ -147,6 +164,9 @@ module pnp_seq_tiler
   addr_t ld_par_addr;
   addr_t ld_in_addr;
   addr_t ld_res_addr;
+  logic ld_new_strip;
+  tile_t ld_strip_tc0;
+  tile_t ld_strip_ntc;
 
   assign is_dw = (cfg_r.mode == MODE_DW);
   assign k3 = cfg_r.mode inside {MODE_DIRECT, MODE_WINO2, MODE_WINO4, MODE_DW};
@@ -163,21 +183,45 @@ module pnp_seq_tiler
   assign last_chunk = is_dw || (ib0_r + nib_r == cfg_r.ib);
   assign last_band = (band_tr0_r + band_ntr_r == cfg_r.tr);
 
+  // Column strips
+  pnp_seq_strip u_strip (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_clear),
+      .i_cfg(cfg_r),
+      .i_first((state_r == T_IDLE) && i_start),
+      .i_next(strip_next),
+      .i_step(state_r == T_STRIP),
+      .o_done(strip_done),
+      .o_tc0(strip_tc0),
+      .o_ntc(strip_ntc),
+      .o_rows(strip_rows),
+      .o_last(last_strip),
+      .o_next_tc0(next_tc0),
+      .o_next_ntc(next_ntc),
+      .o_in_x0(in_x0),
+      .o_in_cols(in_cols),
+      .o_next_in_x0(next_in_x0),
+      .o_next_in_cols(next_in_cols),
+      .o_store_col0(store_col0),
+      .o_store_cols(store_cols)
+  );
+
   // Batch shape: whole rows (or row pairs) when they fit, else row segments
-  assign seg_mode = (cfg_r.batch_rows == 0);
+  assign seg_mode = (strip_rows == 0);
   assign seg_cols = cfg_r.pool_pairs ? CNT_W'(SEG_POOL) :
       ((cfg_r.mode == MODE_WINO4) ? CNT_W'(SEG_WINO4) : CNT_W'(BATCH_MAX));
   assign rows_step = cfg_r.pool_pairs ? CNT_W'(2) : CNT_W'(1);
   assign tr_left = band_ntr_r - bt_tr_r;
-  assign tc_left = cfg_r.tc - bt_tc_r;
+  assign tc_left = strip_ntc - bt_tc_r;
   always_comb begin
     if (seg_mode) begin
       nrows_next = rows_step;
       ncols_next = (tc_left < TILE_W'(seg_cols)) ? CNT_W'(tc_left) : seg_cols;
     end else begin
-      nrows_next = (tr_left < (TILE_W'(cfg_r.batch_rows) << (cfg_r.pool_pairs ? 1 : 0))) ?
-          CNT_W'(tr_left) : CNT_W'(cfg_r.batch_rows << (cfg_r.pool_pairs ? 1 : 0));
-      ncols_next = CNT_W'(cfg_r.tc);
+      nrows_next = (tr_left < (TILE_W'(strip_rows) << (cfg_r.pool_pairs ? 1 : 0))) ?
+          CNT_W'(tr_left) : CNT_W'(strip_rows << (cfg_r.pool_pairs ? 1 : 0));
+      ncols_next = CNT_W'(strip_ntc);
     end
   end
 
@@ -196,8 +240,11 @@ module pnp_seq_tiler
   // band before it computes. The load of band b + 1 is emitted after the tasks of
   // band b - 1, the last users of its slot, which keeps the queues free of deadlock.
   assign ld_new_group = ld_next_r && last_band;
+  assign ld_new_strip = ld_new_group && last_group;
   assign ld_group_start = ld_next_r ? last_band : band_first_r;
-  assign ld_more = !ld_next_r || !(last_band && last_group);
+  assign ld_more = !ld_next_r || !(last_band && last_group && last_strip);
+  assign ld_strip_tc0 = ld_new_strip ? next_tc0 : strip_tc0;
+  assign ld_strip_ntc = ld_new_strip ? next_ntc : strip_ntc;
   assign ld_tr0 = (ld_next_r && !last_band) ? band_tr0_r + band_ntr_r :
       (ld_next_r ? '0 : band_tr0_r);
   assign ld_ntr = !ld_next_r ? band_ntr_r : (((cfg_r.tr - ld_tr0) < TILE_W'(cfg_r.band_rows)) ?
@@ -205,14 +252,17 @@ module pnp_seq_tiler
   assign ld_row0 = ld_tr0 << th_log;
   assign ld_half = band_half_r ^ ld_next_r;
   assign ld_grp_half = grp_half_r ^ ld_new_group;
-  assign ld_ob0 = ld_new_group ? ob0_r + nob_r : ob0_r;
+  assign ld_ob0 = ld_new_strip ? '0 : (ld_new_group ? ob0_r + nob_r : ob0_r);
   assign ld_nob = !ld_new_group ? nob_r : (((cfg_r.ob - ld_ob0) < BLK_W'(cfg_r.blocks)) ?
       (cfg_r.ob - ld_ob0) : BLK_W'(cfg_r.blocks));
-  assign ld_wgt_addr = grp_wgt_addr_r + (ld_new_group ? addr_t'(cfg_r.group_wgt_bytes) : '0);
-  assign ld_par_addr = grp_par_addr_r +
-      (ld_new_group ? addr_t'(cfg_r.blocks) * addr_t'(LANES * 16) : '0);
-  assign ld_in_addr = grp_in_addr_r + (ld_new_group ? addr_t'(cfg_r.group_in_stride) : '0);
-  assign ld_res_addr = grp_res_addr_r + (ld_new_group ? addr_t'(cfg_r.group_res_stride) : '0);
+  assign ld_wgt_addr = ld_new_strip ? desc_r.wgt_addr :
+      grp_wgt_addr_r + (ld_new_group ? addr_t'(cfg_r.group_wgt_bytes) : '0);
+  assign ld_par_addr = ld_new_strip ? desc_r.par_addr :
+      grp_par_addr_r + (ld_new_group ? addr_t'(cfg_r.blocks) * addr_t'(LANES * 16) : '0);
+  assign ld_in_addr = ld_new_strip ? desc_r.in_addr :
+      grp_in_addr_r + (ld_new_group ? addr_t'(cfg_r.group_in_stride) : '0);
+  assign ld_res_addr = ld_new_strip ? desc_r.res_addr :
+      grp_res_addr_r + (ld_new_group ? addr_t'(cfg_r.group_res_stride) : '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -278,8 +328,13 @@ module pnp_seq_tiler
             chunk_half_r <= 1'b0;
             ld_next_r <= 1'b0;
             ld_prime_r <= 1'b1;
-            state_r <= i_cfg.stream ? T_BAND : T_GROUP;
+            state_r <= T_STRIP;
           end
+        end
+
+        // Start a column strip
+        T_STRIP: begin
+          if (strip_done) state_r <= cfg_r.stream ? T_BAND : T_GROUP;
         end
 
         // Start a weight group
@@ -385,7 +440,7 @@ module pnp_seq_tiler
                 state_r <= T_STORE;
               end else begin
                 state_r <= T_BATCH;
-                if (seg_mode && (bt_tc_r + TILE_W'(bt_ncols_r) != cfg_r.tc)) begin
+                if (seg_mode && (bt_tc_r + TILE_W'(bt_ncols_r) != strip_ntc)) begin
                   bt_tc_r <= bt_tc_r + TILE_W'(bt_ncols_r);
                 end else begin
                   bt_tc_r <= '0;
@@ -442,7 +497,7 @@ module pnp_seq_tiler
                   state_r <= T_STORE;
                 end else begin
                   state_r <= T_BATCH;
-                  if (seg_mode && (bt_tc_r + TILE_W'(bt_ncols_r) != cfg_r.tc)) begin
+                  if (seg_mode && (bt_tc_r + TILE_W'(bt_ncols_r) != strip_ntc)) begin
                     bt_tc_r <= bt_tc_r + TILE_W'(bt_ncols_r);
                   end else begin
                     bt_tc_r <= '0;
@@ -454,7 +509,7 @@ module pnp_seq_tiler
           end
         end
 
-        // Store the band, then the next band or group
+        // Store the band, then the next band, group or strip
         T_STORE: begin
           if (i_store_ready) begin
             band_half_r  <= !band_half_r;
@@ -462,8 +517,20 @@ module pnp_seq_tiler
             band_tr0_r   <= band_tr0_r + band_ntr_r;
             if (!last_band) begin
               state_r <= T_BAND;
-            end else if (cfg_r.stream || last_group) begin
+            end else if ((cfg_r.stream || last_group) && last_strip) begin
               state_r <= T_IDLE;
+            end else if (cfg_r.stream || last_group) begin
+              band_tr0_r <= '0;
+              if (!cfg_r.stream) begin
+                ob0_r <= '0;
+                grp_half_r <= !grp_half_r;
+                grp_wgt_addr_r <= desc_r.wgt_addr;
+                grp_par_addr_r <= desc_r.par_addr;
+                grp_in_addr_r <= desc_r.in_addr;
+                grp_res_addr_r <= desc_r.res_addr;
+                grp_out_addr_r <= desc_r.out_addr;
+              end
+              state_r <= T_STRIP;
             end else begin
               ob0_r <= ob0_r + nob_r;
               grp_half_r <= !grp_half_r;
@@ -482,6 +549,10 @@ module pnp_seq_tiler
       if (stop_now) state_r <= T_IDLE;
     end
   end
+
+  // Next strip after the last band of the last group of a strip
+  assign strip_next = (state_r == T_STORE) && i_store_ready && last_band &&
+      (cfg_r.stream || last_group) && !last_strip;
 
   // A dropped layer stops at once, except to finish an accumulation the sequencer has begun
   assign stop_now = i_stop && (state_r != T_IDLE) &&
@@ -524,10 +595,11 @@ module pnp_seq_tiler
         load.ext_addr = cfg_r.stream ? desc_r.res_addr : ld_res_addr;
         load.ext_row_pitch = desc_r.res_row_pitch;
         load.ext_plane_pitch = desc_r.res_plane_pitch;
+        load.x0 = (DIM_W + 1)'(ld_strip_tc0 << tw_log);
         load.y0 = (DIM_W + 1)'(ld_row0);
         load.img_w = DIM_W'(cfg_r.out_w);
         load.img_h = DIM_W'(cfg_r.out_h);
-        load.cols = DIM_W'(cfg_r.tc << tw_log);
+        load.cols = DIM_W'(ld_strip_ntc) << tw_log;
         load.rows = DIM_W'(ld_ntr << th_log);
         load.planes = 11'(cfg_r.stream ? cfg_r.ob : ld_nob_r);
         load.pad_value = {2{desc_r.post.zp_res}};
@@ -540,10 +612,10 @@ module pnp_seq_tiler
         load.spad_ext = cfg_r.src_spad;
         load.ext_row_pitch = desc_r.in_row_pitch;
         load.ext_plane_pitch = desc_r.in_plane_pitch;
-        load.x0 = cfg_r.pad ? -(DIM_W + 1)'(1) : '0;
+        load.x0 = ld_new_strip ? next_in_x0 : in_x0;
         load.img_w = desc_r.in_w;
         load.img_h = desc_r.in_h;
-        load.cols = cfg_r.band_in_cols;
+        load.cols = ld_new_strip ? next_in_cols : in_cols;
         load.pad_value = cfg_r.fp16 ? '0 : {2{desc_r.post.zp_in}};
         load.sp.row_pitch = desc_r.in_rp;
         load.sp.plane_pitch = desc_r.in_pp;
@@ -573,14 +645,15 @@ module pnp_seq_tiler
     store.slot = band_half_r ? SLOT_OUT1 : SLOT_OUT0;
     store.fp16 = cfg_r.fp16;
     store.spad_ext = cfg_r.dst_spad;
-    store.desc_last = last_band && (cfg_r.stream || last_group);
+    store.desc_last = last_band && (cfg_r.stream || last_group) && last_strip;
     store.ext_addr = cfg_r.stream ? desc_r.out_addr : grp_out_addr_r;
     store.ext_row_pitch = desc_r.out_row_pitch;
     store.ext_plane_pitch = desc_r.out_plane_pitch;
+    store.x0 = (DIM_W + 1)'(store_col0);
     store.y0 = (DIM_W + 1)'(store_row0);
     store.img_w = DIM_W'(store_w);
     store.img_h = DIM_W'(store_h);
-    store.cols = DIM_W'(store_w);
+    store.cols = DIM_W'(store_cols);
     store.rows = store_rows;
     store.planes = 11'(cfg_r.stream ? cfg_r.ob : nob_r);
     store.lane_mask = '1;
@@ -611,6 +684,7 @@ module pnp_seq_tiler
     task_out.serial = serial_r;
     task_out.tr0 = bt_tr_r;
     task_out.tc0 = bt_tc_r;
+    task_out.tile_cols = 11'(strip_ntc);
     task_out.ncols = bt_ncols_r;
     task_out.nrows = bt_nrows_r;
     task_out.tiles = bt_tiles_r;

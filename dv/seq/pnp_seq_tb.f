@@ -3,6 +3,7 @@ rtl/pnp_seq_pkg.sv
 rtl/pnp_seq_mul.sv
 rtl/pnp_seq_fifo.sv
 rtl/pnp_seq_check.sv
+rtl/pnp_seq_strip.sv
 rtl/pnp_seq_tiler.sv
 rtl/pnp_seq_comp.sv
 rtl/pnp_seq.sv

@@ -34,12 +34,14 @@ module pnp_seq_tb;
     int dst_spad;
     int spad_bytes;
     int region_start;
+    int strip;
   } shape_t;
 
   // Sizes derived from the specification
   typedef struct {
     int k, s, p, tw, th, out_w, out_h, ib, ob, tc, tr, pw, ph, pair_bytes, taps, direct;
     int band_in_rows, band_in_cols, need_h;
+    int stc, tc_run, batch_max;
   } geo_t;
 
   logic clk;
@@ -51,6 +53,12 @@ module pnp_seq_tb;
   logic drop_valid;
   idx_t drop_idx;
   logic clear;
+
+  // Quick mode: steps retire and weight sets load at once, so format gaps are tightest
+  int quick;
+
+  // Drop, abort and reset tests on an FP16 F(4x4) layer with strips
+  int fp_strip;
 
 
   // Device ports
@@ -148,6 +156,10 @@ module pnp_seq_tb;
       .o_stall_store(stall_store)
   );
 
+  // Scoreboard slot states, read in one place
+  slot_state_e [SLOTS-1:0] slot_state;
+  assign slot_state = dut.slot_state_r;
+
   // Layers of the running test, by descriptor index
   shape_t shape_of[int];
   desc_t desc_tab[int];
@@ -167,7 +179,7 @@ module pnp_seq_tb;
     if (cycle > max_cycles) begin
       $display("TEST FAILED: watchdog expired after %0d cycles", cycle);
       $display("layers done %0d, slots %p, load %b store %b step %b kreq %b job %b", done_count,
-               dut.slot_state_r, load_valid, store_valid, step_valid, kreq_valid, job_valid);
+               slot_state, load_valid, store_valid, step_valid, kreq_valid, job_valid);
       $display("accept %0d check %0d tiler %0d busy %b count %0d", dut.acc_state_r,
                dut.u_check.state_r, dut.u_tiler.state_r, dut.tiler_busy, dut.layer_count_r);
       $finish;
@@ -205,7 +217,22 @@ module pnp_seq_tb;
     if (sh.fp16) g.pair_bytes = (sh.mode == MODE_DW) ? 160 : 2 * g.pair_bytes;
     g.taps = (sh.mode == MODE_DIRECT || sh.mode == MODE_DW) ? 9 : (sh.mode == MODE_WINO4 ? 3 : 1);
     g.band_in_rows = (sh.band_rows * g.th - 1) * g.s + g.k;
-    g.band_in_cols = (g.tc * g.tw - 1) * g.s + g.k;
+
+    // Regions hold one column strip
+    g.stc = (sh.strip == 0 || sh.strip >= g.tc) ? g.tc : sh.strip;
+    g.band_in_cols = (g.stc * g.tw - 1) * g.s + g.k;
+
+    // Tile columns run: a last strip with no pooled output column is not run
+    g.tc_run = g.tc;
+    if (sh.pool != 0) begin
+      for (int c0 = 0; c0 < g.tc; c0 += g.stc) begin
+        if (c0 * g.tw / 2 >= g.pw) begin
+          g.tc_run = c0;
+          break;
+        end
+      end
+    end
+    g.batch_max = (sh.mode == MODE_WINO4) ? 16 : 64;
     return g;
   endfunction
 
@@ -234,6 +261,7 @@ module pnp_seq_tb;
     d.out_c = sh.out_c;
     d.band_rows = sh.band_rows;
     d.blocks = sh.blocks;
+    d.strip_tiles = sh.strip;
     d.post.pool = pool_e'(sh.pool);
     d.post.res_en = sh.res;
     d.post.zp_in = 8'sd3;
@@ -272,7 +300,7 @@ module pnp_seq_tb;
     at += pp * in_planes;
     d.in_base[1] = at;
     at += pp * in_planes;
-    rp = words_of(g.tc * g.tw, sh.fp16);
+    rp = words_of(g.stc * g.tw, sh.fp16);
     rows = sh.band_rows * g.th;
     d.res_rp = rp;
     d.res_pp = rp * rows;
@@ -282,7 +310,7 @@ module pnp_seq_tb;
       d.res_base[1] = at;
       at += rp * rows * ro_planes;
     end
-    rp = words_of(sh.pool ? g.tc * g.tw / 2 : g.tc * g.tw, sh.fp16);
+    rp = words_of(sh.pool ? g.stc * g.tw / 2 : g.stc * g.tw, sh.fp16);
     rows = sh.pool ? rows / 2 : rows;
     d.out_rp = rp;
     d.out_pp = rp * rows;
@@ -291,6 +319,258 @@ module pnp_seq_tb;
     d.out_base[1] = at;
     return d;
   endfunction
+
+  // Loop nest model: the tasks and steps each layer must issue, in order
+  typedef enum {
+    E_WGT,
+    E_PAR,
+    E_IN,
+    E_RES,
+    E_STORE
+  } exp_kind_e;
+
+  typedef struct {
+    int idx;
+    int first;
+    int count;
+    int x0, y0, cols, rows;
+    int last;
+  } exp_task_t;
+
+  typedef struct {
+    int idx;
+    int ob,  ib, tap;
+    int x,   y,  ox,  oy;
+    int row;
+    int add;
+  } exp_step_t;
+
+  exp_task_t exp_task_q[exp_kind_e][$];
+  exp_step_t exp_step_q[$];
+  int model_on = 1;
+  int model_steps;
+  int model_tasks;
+
+  function automatic int min2(input int a, input int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic exp_task_t etask(input int idx, input int first, input int count, input int x0,
+                                      input int y0, input int cols, input int rows, input int last);
+    exp_task_t e;
+    e.idx = idx;
+    e.first = first;
+    e.count = count;
+    e.x0 = x0;
+    e.y0 = y0;
+    e.cols = cols;
+    e.rows = rows;
+    e.last = last;
+    return e;
+  endfunction
+
+  // Tiles of one batch in issue order, as (tile row, tile column) pairs inside the band
+  typedef struct {
+    int tr;
+    int tc;
+  } tile_pos_t;
+
+  // Batches of one band of one strip
+  task automatic model_batches(input shape_t sh, input geo_t g, input int ntr, input int sc,
+                               output tile_pos_t batches[$][$]);
+    int pairs, rows_per, seg;
+    batches.delete();
+    pairs = (sh.pool != 0 && g.direct);
+    if ((pairs ? 2 * sc : sc) <= g.batch_max) begin
+      // Whole tile rows, or row pairs with pooling in a direct mode
+      rows_per = pairs ? 2 * (g.batch_max / (2 * sc)) : g.batch_max / sc;
+      for (int r0 = 0; r0 < ntr; r0 += rows_per) begin
+        tile_pos_t b[$];
+        int nr;
+        nr = min2(rows_per, ntr - r0);
+        if (pairs) begin
+          for (int p = 0; p < nr; p += 2)
+          for (int c = 0; c < sc; c++) begin
+            b.push_back('{r0 + p, c});
+            b.push_back('{r0 + p + 1, c});
+          end
+        end else begin
+          for (int r = 0; r < nr; r++) for (int c = 0; c < sc; c++) b.push_back('{r0 + r, c});
+        end
+        batches.push_back(b);
+      end
+    end else begin
+      // Row segments starting at even tile columns
+      seg = pairs ? 32 : g.batch_max;
+      for (int r0 = 0; r0 < ntr; r0 += (pairs ? 2 : 1)) begin
+        for (int c0 = 0; c0 < sc; c0 += seg) begin
+          tile_pos_t b[$];
+          for (int c = c0; c < min2(c0 + seg, sc); c++) begin
+            b.push_back('{r0, c});
+            if (pairs) b.push_back('{r0 + 1, c});
+          end
+          batches.push_back(b);
+        end
+      end
+    end
+  endtask
+
+  // Passes of one accumulation over a batch
+  task automatic model_acc(input int idx, input shape_t sh, input geo_t g, input int ob,
+                           input int ib0, input int nib, input int first_chunk, input int band_tr0,
+                           input int strip_tc0, input tile_pos_t b[$]);
+    for (int ib = ib0; ib < ib0 + nib; ib++) begin
+      for (int tap = 0; tap < g.taps; tap++) begin
+        foreach (b[n]) begin
+          exp_step_t e;
+          e.idx = idx;
+          e.ob  = ob;
+          e.ib  = ib;
+          e.tap = tap;
+          e.ox  = b[n].tc * g.tw;
+          e.oy  = b[n].tr * g.th;
+          e.x   = (strip_tc0 + b[n].tc) * g.tw;
+          e.y   = (band_tr0 + b[n].tr) * g.th;
+          e.row = n + ((sh.mode == MODE_WINO4) ? 16 * tap : 0);
+          // The first input block's pass writes: of tap 0, or of each round in F(4x4)
+          e.add = !(first_chunk && ib == ib0 && (sh.mode == MODE_WINO4 || tap == 0));
+          exp_step_q.push_back(e);
+          model_steps++;
+        end
+      end
+    end
+  endtask
+
+  // Expected tasks and steps of one layer, from the loop orders of the specification
+  task automatic model_layer(input int idx);
+    shape_t sh;
+    geo_t   g;
+    int ibp, dw, stream, in_cols, in_x0, tc0, sc;
+    sh = shape_of[idx];
+    g = geo_of(sh);
+    dw = (sh.mode == MODE_DW);
+    ibp = dw ? 1 : g.ib;
+    // Depthwise layers with STREAM set run one chunk per output block (known issue)
+    stream = sh.stream;
+    for (tc0 = 0; tc0 < g.tc_run; tc0 += g.stc) begin
+      int last_strip, st_x0, st_cols, w, h;
+      sc = min2(g.stc, g.tc - tc0);
+      last_strip = (tc0 + g.stc >= g.tc_run);
+      in_x0 = tc0 * g.tw * g.s - g.p;
+      in_cols = (sc * g.tw - 1) * g.s + g.k;
+      w = sh.pool ? g.pw : g.out_w;
+      h = sh.pool ? g.ph : g.out_h;
+      st_x0 = sh.pool ? tc0 * g.tw / 2 : tc0 * g.tw;
+      st_cols = min2(sh.pool ? sc * g.tw / 2 : sc * g.tw, w - st_x0);
+      for (int ob0 = 0; ob0 < g.ob; ob0 += (stream ? g.ob : sh.blocks)) begin
+        int nob;
+        nob = stream ? g.ob : min2(sh.blocks, g.ob - ob0);
+        if (!stream) begin
+          exp_task_q[E_WGT].push_back(etask(idx, ob0 * ibp, nob * ibp, 0, 0, 0, 0, 0));
+          exp_task_q[E_PAR].push_back(etask(idx, ob0, nob, 0, 0, 0, 0, 0));
+        end
+        for (int tr0 = 0; tr0 < g.tr; tr0 += sh.band_rows) begin
+          int ntr, st_y0, st_rows;
+          tile_pos_t batches[$][$];
+          ntr = min2(sh.band_rows, g.tr - tr0);
+          if (!stream)
+            exp_task_q[E_IN].push_back(etask(
+                                       idx,
+                                       dw ? ob0 : 0,
+                                       dw ? nob : g.ib,
+                                       in_x0,
+                                       tr0 * g.th * g.s - g.p,
+                                       in_cols,
+                                       (ntr * g.th - 1) * g.s + g.k,
+                                       0
+                                       ));
+          if (sh.res)
+            exp_task_q[E_RES].push_back(
+                etask(idx, ob0, nob, tc0 * g.tw, tr0 * g.th, sc * g.tw, ntr * g.th, 0));
+          model_batches(sh, g, ntr, sc, batches);
+          foreach (batches[n]) begin
+            for (int ob = ob0; ob < ob0 + nob; ob++) begin
+              if (!stream) begin
+                model_acc(idx, sh, g, ob, dw ? ob : 0, dw ? 1 : g.ib, 1, tr0, tc0, batches[n]);
+              end else begin
+                int bt_tr0, bt_rows;
+                bt_tr0  = tr0 + batches[n][0].tr;
+                bt_rows = batches[n][batches[n].size()-1].tr - batches[n][0].tr + 1;
+                exp_task_q[E_PAR].push_back(etask(idx, ob, 1, 0, 0, 0, 0, 0));
+                for (int ib0 = (dw ? ob : 0); ib0 < (dw ? ob + 1 : g.ib); ib0 += sh.blocks) begin
+                  int nib;
+                  nib = dw ? 1 : min2(sh.blocks, g.ib - ib0);
+                  exp_task_q[E_WGT].push_back(etask(
+                                              idx, ob * ibp + (dw ? 0 : ib0), nib, 0, 0, 0, 0, 0));
+                  exp_task_q[E_IN].push_back(etask(
+                                             idx,
+                                             ib0,
+                                             nib,
+                                             in_x0,
+                                             bt_tr0 * g.th * g.s - g.p,
+                                             in_cols,
+                                             (bt_rows * g.th - 1) * g.s + g.k,
+                                             0
+                                             ));
+                  model_acc(idx, sh, g, ob, ib0, nib, ib0 == (dw ? ob : 0), tr0, tc0, batches[n]);
+                end
+              end
+            end
+          end
+          st_y0   = sh.pool ? tr0 * g.th / 2 : tr0 * g.th;
+          st_rows = min2(sh.pool ? ntr * g.th / 2 : ntr * g.th, h - st_y0);
+          exp_task_q[E_STORE].push_back(etask(
+                                        idx,
+                                        ob0,
+                                        nob,
+                                        st_x0,
+                                        st_y0,
+                                        st_cols,
+                                        st_rows,
+                                        last_strip && (ob0 + nob == g.ob) && (tr0 + ntr == g.tr)
+                                        ));
+        end
+      end
+    end
+  endtask
+
+  // Compare an issued task with the next one the model expects
+  task automatic expect_task(input exp_kind_e kind, input exp_task_t got);
+    exp_task_t e;
+    if (!model_on) return;
+    if (exp_task_q[kind].size() == 0) begin
+      fail($sformatf("unexpected %s task of layer %0d", kind.name(), got.idx));
+      return;
+    end
+    e = exp_task_q[kind].pop_front();
+    model_tasks++;
+    if (e.idx != got.idx || e.first != got.first || e.count != got.count || e.x0 != got.x0 ||
+        e.y0 != got.y0 || e.cols != got.cols || e.rows != got.rows || e.last != got.last)
+      fail($sformatf("%s task: got %p, expected %p", kind.name(), got, e));
+  endtask
+
+  task automatic expect_step(input exp_step_t got);
+    exp_step_t e;
+    if (!model_on) return;
+    if (exp_step_q.size() == 0) begin
+      fail($sformatf("unexpected step of layer %0d", got.idx));
+      return;
+    end
+    e = exp_step_q.pop_front();
+    if (e.idx != got.idx || e.ob != got.ob || e.ib != got.ib || e.tap != got.tap ||
+        e.x != got.x || e.y != got.y || e.ox != got.ox || e.oy != got.oy || e.row != got.row ||
+        e.add != got.add)
+      fail($sformatf("step: got %p, expected %p", got, e));
+  endtask
+
+  task automatic model_drained();
+    if (!model_on) return;
+    foreach (exp_task_q[k])
+      if (exp_task_q[k].size() != 0)
+        fail($sformatf("%0d %s tasks never issued", exp_task_q[k].size(), k.name()));
+    if (exp_step_q.size() != 0) fail($sformatf("%0d steps never issued", exp_step_q.size()));
+    $display("model: %0d steps and %0d tasks matched", model_steps, model_tasks);
+  endtask
 
   // DMA model
   typedef struct {
@@ -320,9 +600,10 @@ module pnp_seq_tb;
     if (rst_n) begin
       if (load_valid && load_ready) begin
         dma_done_t e;
-        if (dut.slot_state_r[load.slot] != SLOT_FREE) fail("load into a slot that is not free");
+        if (slot_state[load.slot] != SLOT_FREE) fail("load into a slot that is not free");
         if (!first_load_cycle.exists(load.desc_idx)) first_load_cycle[load.desc_idx] = cycle;
         check_load(load);
+        observe_load(load);
         if (load.kind == TASK_LOAD_WGT) wgt_load[load.slot==SLOT_WGT1] = load;
         if (load.kind == TASK_LOAD_PAR) par_load[load.slot==SLOT_PAR1] = load;
         if (load.kind == TASK_LOAD_ACT && (load.slot == SLOT_RES0 || load.slot == SLOT_RES1))
@@ -335,8 +616,9 @@ module pnp_seq_tb;
       end
       if (store_valid && store_ready) begin
         dma_done_t e;
-        if (dut.slot_state_r[store.slot] != SLOT_READY) fail("store from a slot that is not full");
+        if (slot_state[store.slot] != SLOT_READY) fail("store from a slot that is not full");
         mark_store(store);
+        observe_store(store);
         e.due  = cycle + 2 + $urandom % 30;
         e.slot = store.slot;
         e.idx  = store.desc_idx;
@@ -365,6 +647,72 @@ module pnp_seq_tb;
     end
   end
 
+  // Issued loads and stores in the model's terms
+  task automatic observe_load(input dma_task_t t);
+    shape_t sh;
+    geo_t   g;
+    desc_t  d;
+    sh = shape_of[t.desc_idx];
+    g  = geo_of(sh);
+    d  = desc_tab[t.desc_idx];
+    unique case (t.kind)
+      TASK_LOAD_WGT:
+      expect_task(E_WGT, etask(
+                  t.desc_idx,
+                  int'((t.ext_addr - WGT_ADDR) / g.pair_bytes),
+                  int'(t.lin_words) * 32 / g.pair_bytes,
+                  0,
+                  0,
+                  0,
+                  0,
+                  0
+                  ));
+      TASK_LOAD_PAR:
+      expect_task(
+          E_PAR, etask(
+          t.desc_idx, int'((t.ext_addr - PAR_ADDR) / 128), int'(t.lin_words) / 4, 0, 0, 0, 0, 0));
+      default: begin
+        if (t.slot == SLOT_IN0 || t.slot == SLOT_IN1)
+          expect_task(E_IN, etask(
+                      t.desc_idx,
+                      int'((t.ext_addr - d.in_addr) / d.in_plane_pitch),
+                      int'(t.planes),
+                      int'(t.x0),
+                      int'(t.y0),
+                      int'(t.cols),
+                      int'(t.rows),
+                      0
+                      ));
+        else
+          expect_task(E_RES, etask(
+                      t.desc_idx,
+                      int'((t.ext_addr - d.res_addr) / d.res_plane_pitch),
+                      int'(t.planes),
+                      int'(t.x0),
+                      int'(t.y0),
+                      int'(t.cols),
+                      int'(t.rows),
+                      0
+                      ));
+      end
+    endcase
+  endtask
+
+  task automatic observe_store(input dma_task_t t);
+    desc_t d;
+    d = desc_tab[t.desc_idx];
+    expect_task(E_STORE, etask(
+                t.desc_idx,
+                int'((t.ext_addr - d.out_addr) / d.out_plane_pitch),
+                int'(t.planes),
+                int'(t.x0),
+                int'(t.y0),
+                int'(t.cols),
+                int'(t.rows),
+                int'(t.desc_last)
+                ));
+  endtask
+
   // Output pixels a store writes
   task automatic mark_store(input dma_task_t t);
     shape_t sh;
@@ -378,7 +726,7 @@ module pnp_seq_tb;
     if (last_stores.exists(t.desc_idx)) fail("store after the last store of its layer");
     if (t.desc_last) last_stores[t.desc_idx] = 1;
     if (t.spad_ext != sh.dst_spad || t.fp16 != sh.fp16) fail("store flags");
-    if (t.x0 != 0 || t.cols != w || t.img_w != w || t.img_h != h) fail("store box columns");
+    if (t.img_w != w || t.img_h != h) fail("store image size");
     if (t.sp.base != desc_tab[t.desc_idx].out_base[t.slot==SLOT_OUT1]) fail("store region");
     for (int p = 0; p < t.planes; p++) begin
       for (int r = 0; r < t.rows; r++) begin
@@ -418,10 +766,10 @@ module pnp_seq_tb;
       kreq_ready <= (kstate == K_EMPTY) && ($urandom % 3 != 0);
       if (kreq_valid && kreq_ready) begin
         kreq_q.push_back(kreq);
-        if (dut.slot_state_r[kreq.half?SLOT_WGT1 : SLOT_WGT0] != SLOT_USER)
+        if (slot_state[kreq.half?SLOT_WGT1 : SLOT_WGT0] != SLOT_USER)
           fail("kernel transform reads a weight half compute does not own");
         kstate <= K_LOADING;
-        kdue <= cycle + 3 + $urandom % 20;
+        kdue <= quick ? cycle + 1 : cycle + 3 + $urandom % 20;
         kreq_ready <= 1'b0;
       end else if (kstate == K_LOADING && kdue <= cycle) begin
         kstate <= K_FULL;
@@ -472,7 +820,17 @@ module pnp_seq_tb;
     logic   task_last;
     logic   drain;
     logic   buffer;
+    logic   fp16;
   } retire_t;
+
+  // Array occupancy: a step enters the array the cycle after its retire is seen and
+  // leaves MAC_LAT or MAC_LAT_FP cycles later
+  localparam int RETIRE_LEAD = 1;
+  longint array_leave = -1;
+  logic array_fp16 = 1'b0;
+  int format_changes[2];
+  longint fp_fire_cycle = -1;
+  int fp_steps;
 
   retire_t retire_q[$];
   retire_t drain_q[$];
@@ -504,6 +862,24 @@ module pnp_seq_tb;
         r = retire_q.pop_front();
         retire_valid <= 1'b1;
         retire_task_last <= r.task_last;
+        begin
+          longint enter;
+          enter = cycle + 1 + RETIRE_LEAD;
+          if (array_leave >= 0 && r.fp16 != array_fp16) begin
+            if (enter <= array_leave)
+              fail($sformatf(
+                   "format change: step enters at %0d, the last %s step leaves at %0d",
+                   enter,
+                   array_fp16 ? "FP16" : "INT8",
+                   array_leave
+                   ));
+            format_changes[r.fp16]++;
+            $display("format change at cycle %0d: %0d cycles after the array emptied", cycle,
+                     enter - array_leave);
+          end
+          array_fp16  = r.fp16;
+          array_leave = enter + (r.fp16 ? MAC_LAT_FP : MAC_LAT);
+        end
         if (r.drain) begin
           r.due = cycle + 4 + $urandom % 40;
           drain_q.push_back(r);
@@ -517,11 +893,11 @@ module pnp_seq_tb;
         begin
           job_t j;
           j = acc[r.buffer].job;
-          if (dut.slot_state_r[j.par_half?SLOT_PAR1 : SLOT_PAR0] != SLOT_USER)
+          if (slot_state[j.par_half?SLOT_PAR1 : SLOT_PAR0] != SLOT_USER)
             fail("post-processing reads parameters it does not own");
-          if (j.post.res_en && dut.slot_state_r[j.res_half?SLOT_RES1 : SLOT_RES0] != SLOT_USER)
+          if (j.post.res_en && slot_state[j.res_half?SLOT_RES1 : SLOT_RES0] != SLOT_USER)
             fail("post-processing reads a residual region it does not own");
-          if (dut.slot_state_r[j.out_half?SLOT_OUT1 : SLOT_OUT0] != SLOT_USER)
+          if (slot_state[j.out_half?SLOT_OUT1 : SLOT_OUT0] != SLOT_USER)
             fail("post-processing writes an output region it does not own");
         end
         post_q.push_back(acc[r.buffer].job);
@@ -539,10 +915,17 @@ module pnp_seq_tb;
   // One step against the enumeration of the specification
   task automatic check_step(input step_t st);
     retire_t r;
-    r.due = cycle + 3 + $urandom % 12;
+    r.due = quick ? cycle + 1 + $urandom % 2 : cycle + 3 + $urandom % 12;
     r.task_last = st.task_last;
     r.drain = st.acc_last;
     r.buffer = st.buffer;
+    r.fp16 = st.fp16;
+    if (fp_fire_cycle >= 0 && cycle - fp_fire_cycle < FP_STEP_CYCLES)
+      fail($sformatf("step %0d cycles after an FP16 step", cycle - fp_fire_cycle));
+    if (st.fp16) begin
+      fp_fire_cycle = cycle;
+      fp_steps++;
+    end
     retire_q.push_back(r);
     if (st.swap) begin
       if (kreq_q.size() == 0) begin
@@ -604,7 +987,7 @@ module pnp_seq_tb;
         fail("step plane outside both IN regions");
         return;
       end
-      if (dut.slot_state_r[h?SLOT_IN1 : SLOT_IN0] != SLOT_USER)
+      if (slot_state[h?SLOT_IN1 : SLOT_IN0] != SLOT_USER)
         fail("compute reads an IN slot it does not own");
       il = in_load[h];
       plane = (st.plane_base - il.sp.base) / il.sp.plane_pitch;
@@ -628,7 +1011,6 @@ module pnp_seq_tb;
         x = img_x + g.p;
         y = img_y + g.p;
       end
-      if (x != st.ox) fail($sformatf("output column %0d, window says %0d", st.ox, x));
       if (x % g.tw != 0 || y % g.th != 0 || x >= g.tc * g.tw || y >= g.tr * g.th || y < 0)
         fail($sformatf("tile origin (%0d, %0d) off the tile grid", x, y));
       if (sh.pool && g.direct && cur_pass_tiles % 2 == 1 && (x != prev_x || y != prev_y + 1 || prev_y % 2 != 0))
@@ -636,6 +1018,20 @@ module pnp_seq_tb;
       prev_x = x;
       prev_y = y;
       tile   = $sformatf("%0d/%0d", y, x);
+      begin
+        exp_step_t got;
+        got.idx = layer;
+        got.ob  = cur_ob;
+        got.ib  = cur_ib;
+        got.tap = cur_tap;
+        got.x   = x;
+        got.y   = y;
+        got.ox  = int'(st.ox);
+        got.oy  = int'(st.oy);
+        got.row = int'(st.row);
+        got.add = int'(st.add);
+        expect_step(got);
+      end
       begin
         int reach_x, reach_y;
         reach_x = g.direct ? 15 * g.s : (sh.mode == MODE_WINO2 ? 3 : 5);
@@ -654,6 +1050,8 @@ module pnp_seq_tb;
       end
 
       // Rows, write or add
+      if (acc[st.buffer].job.tile_cols != min2(g.stc, g.tc - (x / g.tw) / g.stc * g.stc))
+        fail("job tile columns are not those of the tile's strip");
       if (acc[st.buffer].tile_row.exists(tile)) begin
         if (acc[st.buffer].tile_row[tile] != st.row % 16 + (sh.mode == MODE_WINO4 ? 0 : st.row - st.row % 16))
           fail("tile moved to another accumulator row");
@@ -709,9 +1107,7 @@ module pnp_seq_tb;
       default: begin
         if (t.slot == SLOT_IN0 || t.slot == SLOT_IN1) begin
           half = (t.slot == SLOT_IN1);
-          if (int'(t.x0) != -g.p || t.cols != g.band_in_cols || t.img_w != sh.in_w ||
-              t.img_h != sh.in_h)
-            fail("input box columns or image");
+          if (t.img_w != sh.in_w || t.img_h != sh.in_h) fail("input image size");
           if (!sh.fp16 && t.pad_value[7:0] != d.post.zp_in) fail("input padding value");
           if (t.spad_ext != sh.src_spad) fail("input source flag");
           if (t.sp.base != d.in_base[half] || t.sp.row_pitch != d.in_rp ||
@@ -726,8 +1122,7 @@ module pnp_seq_tb;
             fail("input band planes");
         end else begin
           half = (t.slot == SLOT_RES1);
-          if (t.x0 != 0 || t.cols != g.tc * g.tw || t.img_w != g.out_w || t.img_h != g.out_h)
-            fail("residual box");
+          if (t.img_w != g.out_w || t.img_h != g.out_h) fail("residual image size");
           if (t.y0 % (g.th * sh.band_rows) != 0) fail("residual band start");
           if (t.sp.base != d.res_base[half]) fail("residual region");
         end
@@ -742,7 +1137,7 @@ module pnp_seq_tb;
     d = desc_tab[j.desc_idx];
     mask = (ob == g.ob - 1 && sh.out_c % 8 != 0) ? 8'((1 << (sh.out_c % 8)) - 1) : 8'hFF;
     if (j.out_mask != mask) fail("job output mask");
-    if (j.mode != mode_e'(sh.mode) || j.tile_cols != g.tc) fail("job mode or tile columns");
+    if (j.mode != mode_e'(sh.mode)) fail("job mode");
     if (j.pool_pairs != (sh.pool != 0 && g.direct)) fail("job pooling pairs");
     if (j.out_region.base != d.out_base[j.out_half] || j.out_region.row_pitch != d.out_rp)
       fail("job output region");
@@ -818,7 +1213,7 @@ module pnp_seq_tb;
         end
       end
       for (int tr = 0; tr < g.tr; tr++) begin
-        for (int tc = 0; tc < g.tc; tc++) begin
+        for (int tc = 0; tc < g.tc_run; tc++) begin
           string key;
           key = $sformatf("%0d/%0d/%0d/%0d", idx, cb, tr * g.th, tc * g.tw);
           if (!tile_hits.exists(key)) missing++;
@@ -869,6 +1264,7 @@ module pnp_seq_tb;
       idx = base + n;
       shape_of[idx] = list[n];
       desc_tab[idx] = desc_of(list[n], list[n].region_start);
+      model_layer(idx);
       $display("sending layer %0d", idx);
       send(idx, desc_tab[idx]);
     end
@@ -879,6 +1275,7 @@ module pnp_seq_tb;
       if (done_order[base+n] != base + n) fail("descriptors completed out of order");
     end
     if (!idle) fail("not idle after the last layer");
+    model_drained();
     $display("stall cycles: %0d waiting for loads, %0d for an output slot or buffer",
              stall_load_cycles, stall_store_cycles);
     if (stall_load_cycles == 0) fail("load stall never rose");
@@ -960,13 +1357,161 @@ module pnp_seq_tb;
     run_layers(l);
   endtask
 
+  // F(4x4): batches, output blocks, partial tiles, row segments and chunks
+  task automatic test_wino4();
+    shape_t l[$];
+    shape_t sh;
+    int dims[3][2] = '{'{9, 7}, '{10, 6}, '{11, 5}};
+    sh = mk(MODE_WINO4, 40, 22, 16, 24, 1, 0, 2, 2);
+    l.push_back(sh);
+    foreach (dims[n]) begin
+      sh = mk(MODE_WINO4, dims[n][0], dims[n][1], 13, 8, 1, 0, 1, 1);
+      l.push_back(sh);
+    end
+    sh = mk(MODE_WINO4, 1, 1, 8, 8, 1, 0, 1, 1);
+    l.push_back(sh);
+    sh = mk(MODE_WINO4, 70, 9, 8, 16, 1, 0, 2, 1);
+    l.push_back(sh);
+    sh = mk(MODE_WINO4, 26, 10, 40, 16, 1, 0, 2, 2);
+    sh.stream = 1;
+    l.push_back(sh);
+    sh = mk(MODE_WINO4, 36, 8, 8, 16, 0, 0, 1, 2);
+    sh.stream = 1;
+    sh.res = 1;
+    sh.pool = 2;
+    l.push_back(sh);
+    sh = mk(MODE_WINO4, 30, 9, 16, 8, 1, 0, 2, 1);
+    sh.res = 1;
+    sh.pool = 1;
+    l.push_back(sh);
+    foreach (l[n]) l[n].fp16 = 1;
+
+    // Regions that end exactly at the last scratchpad word
+    l[l.size()-1].region_start = 65536 - region_words(l[l.size()-1]);
+    run_layers(l);
+    if (fp_steps == 0) fail("no FP16 step seen");
+  endtask
+
+  // Column strips in both loop orders, with partial last strips, pooling and residual
+  task automatic test_strip();
+    shape_t l  [$];
+    shape_t sh;
+    sh = mk(MODE_WINO2, 22, 12, 8, 16, 1, 0, 2, 1);
+    sh.strip = 4;
+    sh.pool = 1;
+    sh.res = 1;
+    l.push_back(sh);
+    sh = mk(MODE_DIRECT, 70, 6, 20, 16, 1, 0, 2, 2);
+    sh.strip = 2;
+    sh.stream = 1;
+    sh.res = 1;
+    l.push_back(sh);
+    sh = mk(MODE_WINO4, 70, 9, 8, 24, 1, 0, 1, 2);
+    sh.fp16 = 1;
+    sh.strip = 6;
+    sh.pool = 2;
+    l.push_back(sh);
+    sh = mk(MODE_DIRECT, 33, 4, 8, 8, 1, 0, 2, 1);
+    sh.strip = 2;
+    sh.pool = 1;
+    l.push_back(sh);
+    sh = mk(MODE_WINO2, 9, 6, 8, 8, 1, 0, 1, 1);
+    sh.strip = 4;
+    sh.pool = 2;
+    sh.res = 1;
+    l.push_back(sh);
+    sh = mk(MODE_WINO2, 140, 3, 8, 8, 1, 0, 1, 1);
+    sh.strip = 40;
+    l.push_back(sh);
+    sh = mk(MODE_DIRECT, 40, 5, 8, 8, 1, 1, 2, 1);
+    sh.strip = 2;
+    l.push_back(sh);
+    sh = mk(MODE_DW, 50, 4, 16, 16, 1, 0, 1, 1);
+    sh.strip = 2;
+    sh.res = 1;
+    l.push_back(sh);
+    sh = mk(MODE_CONV1, 100, 3, 16, 16, 0, 0, 2, 1);
+    sh.strip = 4;
+    sh.stream = 1;
+    sh.blocks = 1;
+    l.push_back(sh);
+    sh = mk(MODE_WINO2, 20, 6, 8, 8, 1, 0, 2, 1);
+    sh.strip = 200;
+    l.push_back(sh);
+
+    // Strips wider than a batch, cut into row segments
+    sh = mk(MODE_WINO4, 100, 6, 8, 8, 1, 0, 1, 1);
+    sh.fp16 = 1;
+    sh.strip = 20;
+    l.push_back(sh);
+    sh = mk(MODE_DIRECT, 1100, 2, 8, 8, 1, 0, 1, 1);
+    sh.strip = 66;
+    l.push_back(sh);
+    sh = mk(MODE_DIRECT, 640, 4, 8, 8, 1, 0, 2, 1);
+    sh.strip = 34;
+    sh.pool = 1;
+    sh.res = 1;
+    l.push_back(sh);
+
+    // A wide FP16 F(4x4) layer that fits the scratchpad only with strips
+    sh = mk(MODE_WINO4, 960, 4, 64, 64, 1, 0, 1, 1);
+    sh.fp16 = 1;
+    sh.strip = 16;
+    l.push_back(sh);
+    run_layers(l);
+  endtask
+
+  // FP16 steps in every mode keep their spacing
+  task automatic test_fp16();
+    shape_t l  [$];
+    shape_t sh;
+    l.push_back(mk(MODE_DIRECT, 20, 5, 13, 16, 1, 0, 2, 2));
+    l.push_back(mk(MODE_DW, 18, 6, 16, 16, 1, 1, 2, 1));
+    l.push_back(mk(MODE_CONV1, 40, 3, 24, 20, 0, 0, 2, 2));
+    l.push_back(mk(MODE_MATMUL, 70, 1, 16, 8, 0, 0, 1, 1));
+    l.push_back(mk(MODE_WINO2, 14, 14, 8, 16, 1, 0, 2, 2));
+    l.push_back(mk(MODE_WINO4, 18, 10, 8, 8, 1, 0, 1, 1));
+    sh = mk(MODE_WINO2, 9, 9, 24, 16, 1, 0, 2, 1);
+    sh.stream = 1;
+    l.push_back(sh);
+    foreach (l[n]) l[n].fp16 = 1;
+    run_layers(l);
+    $display("%0d FP16 steps", fp_steps);
+    if (fp_steps == 0) fail("no FP16 step seen");
+  endtask
+
+  // Layers of alternating formats back to back, without a fence. Each layer has two
+  // weight groups, so the next layer's loads land while its second group computes.
+  task automatic test_format();
+    shape_t l  [$];
+    shape_t sh;
+    for (int n = 0; n < 7; n++) begin
+      unique case (n % 3)
+        0: sh = mk(MODE_DIRECT, 16, 8, 16, 16, 1, 0, 8, 1);
+        1: sh = mk(MODE_WINO2, 16, 8, 32, 16, 1, 0, 4, 1);
+        default: sh = mk(MODE_CONV1, 32, 4, 64, 16, 0, 0, 4, 1);
+      endcase
+      sh.fp16 = (n % 2 == 0);
+      sh.region_start = n * 8000;
+      l.push_back(sh);
+    end
+    sh = mk(MODE_WINO4, 10, 6, 8, 8, 1, 0, 1, 1);
+    sh.fp16 = 1;
+    sh.region_start = 7 * 8000;
+    l.push_back(sh);
+    run_layers(l);
+    $display("format changes seen at the array: %0d to INT8, %0d to FP16", format_changes[0],
+             format_changes[1]);
+    if (format_changes[0] < 3 || format_changes[1] < 3) fail("too few format changes");
+  endtask
+
   // One descriptor per check
   task automatic test_invalid();
     shape_t base_shape;
     desc_t d;
     int idx;
     base_shape = mk(MODE_DIRECT, 8, 4, 8, 8, 1, 0, 2, 1);
-    for (int n = 1; n <= 13; n++) begin
+    for (int n = 1; n <= 17; n++) begin
       shape_t sh;
       sh = base_shape;
       unique case (n)
@@ -992,9 +1537,27 @@ module pnp_seq_tb;
           sh.in_w   = 4;
           sh.in_h   = 1;
         end
+        14: sh.strip = 3;
+        // FP16 F(4x4) 960 wide with 64 channels needs column strips to fit
+        15: begin
+          sh = mk(MODE_WINO4, 960, 4, 64, 64, 1, 0, 1, 1);
+          sh.fp16 = 1;
+        end
+        // FP16 F(4x4) regions ending one word past the scratchpad
+        16: begin
+          sh = mk(MODE_WINO4, 30, 9, 16, 8, 1, 0, 2, 1);
+          sh.fp16 = 1;
+          sh.res = 1;
+          sh.region_start = 65536 - region_words(sh) + 1;
+        end
+        // FP16 3x3 group of 8 output blocks by 16 input blocks, twice the INT8 bytes
+        17: begin
+          sh = mk(MODE_DIRECT, 4, 1, 128, 64, 1, 0, 1, 8);
+          sh.fp16 = 1;
+        end
         default: ;
       endcase
-      d = desc_of(sh, 0);
+      d = desc_of(sh, sh.region_start);
       if (n == 10) d.in_base[0] = 16'hFFF0;
       if (n == 11) d.out_base[0] = d.in_base[1];
       if (n == 13) d.in_rp = 1;
@@ -1004,12 +1567,14 @@ module pnp_seq_tb;
       send(idx, d);
       begin
         longint t0;
+        int want;
         t0 = cycle;
         while (!inval_valid && cycle < t0 + 2000) @(posedge clk);
-        if (!inval_valid) fail($sformatf("check %0d not reported", n));
-        else if (inval_code != inval_e'(n) || inval_idx != idx)
-          fail($sformatf("check %0d reported as %0d", n, inval_code));
-        else $display("check %0d reported", n);
+        want = (n == 15 || n == 16) ? int'(INV_REGION_FIT) : ((n == 17) ? int'(INV_GROUP_FIT) : n);
+        if (!inval_valid) fail($sformatf("case %0d: check %0d not reported", n, want));
+        else if (inval_code != inval_e'(want) || inval_idx != idx)
+          fail($sformatf("case %0d: check %0d reported as %0d", n, want, inval_code));
+        else $display("case %0d: check %0d reported", n, want);
       end
       @(posedge clk);
     end
@@ -1034,6 +1599,7 @@ module pnp_seq_tb;
     desc_tab[0] = da;
     desc_tab[1] = db;
     desc_tab[2] = dc;
+    for (int n = 0; n < 3; n++) model_layer(n);
     send(0, da);
     send(1, db);
     send(2, dc);
@@ -1050,6 +1616,7 @@ module pnp_seq_tb;
       );
     if (done_order[0] != 0 || done_order[1] != 1 || done_order[2] != 2) fail("completion order");
     if (!idle) fail("not idle after the last layer");
+    model_drained();
   endtask
 
   // A layer that reads the previous layer's output tensor from the scratchpad
@@ -1065,6 +1632,8 @@ module pnp_seq_tb;
     shape_of[1] = b;
     desc_tab[0] = desc_of(a, 0);
     desc_tab[1] = desc_of(b, 10000);
+    model_layer(0);
+    model_layer(1);
     send(0, desc_tab[0]);
     send(1, desc_tab[1]);
     while (done_count < 2) @(posedge clk);
@@ -1079,6 +1648,7 @@ module pnp_seq_tb;
           done_cycle[0]
       );
     if (!idle) fail("not idle after the last layer");
+    model_drained();
   endtask
 
   // Words the six regions of a shape take, packed as desc_of packs them
@@ -1091,9 +1661,9 @@ module pnp_seq_tb;
     ro_planes = sh.stream ? g.ob : sh.blocks;
     rows = sh.band_rows * g.th;
     total = 2 * in_planes * words_of(g.band_in_cols, sh.fp16) * g.band_in_rows;
-    if (sh.res) total += 2 * ro_planes * words_of(g.tc * g.tw, sh.fp16) * rows;
+    if (sh.res) total += 2 * ro_planes * words_of(g.stc * g.tw, sh.fp16) * rows;
     total += 2 * ro_planes * words_of(
-        sh.pool ? g.tc * g.tw / 2 : g.tc * g.tw, sh.fp16
+        sh.pool ? g.stc * g.tw / 2 : g.stc * g.tw, sh.fp16
     ) * (sh.pool ? rows / 2 : rows);
     return total;
   endfunction
@@ -1121,6 +1691,7 @@ module pnp_seq_tb;
       sh.pool = (g.out_w >= 2 && g.out_h >= 2 && $urandom % 3 == 0) ? 1 + $urandom % 2 : 0;
       sh.band_rows = 1 + $urandom % 4;
       if (sh.pool != 0 && g.direct && sh.band_rows % 2 == 1) sh.band_rows++;
+      sh.strip = ($urandom % 3 == 0) ? 2 * (1 + $urandom % 5) : 0;
       g = geo_of(sh);
       words = region_words(sh);
     end while (sh.in_w + 2 * sh.pad < g.k || sh.in_h + 2 * sh.pad < g.k || words >= 60000);
@@ -1136,26 +1707,42 @@ module pnp_seq_tb;
       shape_t sh;
       sh = random_shape();
       $display(
-          "random layer %0d: mode %0d fp16 %0d stride %0d pad %0d pool %0d res %0d stream %0d, %0dx%0d, %0d to %0d, band %0d, blocks %0d",
+          "random layer %0d: mode %0d fp16 %0d stride %0d pad %0d pool %0d res %0d stream %0d, %0dx%0d, %0d to %0d, band %0d, blocks %0d, strip %0d",
           n, sh.mode, sh.fp16, sh.s2 + 1, sh.pad, sh.pool, sh.res, sh.stream, sh.in_w, sh.in_h,
-          sh.in_c, sh.out_c, sh.band_rows, sh.blocks);
+          sh.in_c, sh.out_c, sh.band_rows, sh.blocks, sh.strip);
       l.push_back(sh);
     end
     run_layers(l);
   endtask
 
+  // FP16 F(4x4) in the streaming order, with strips and three chunks
+  function automatic shape_t fp_strip_shape();
+    shape_t sh;
+    sh = mk(MODE_WINO4, 40, 9, 40, 16, 1, 0, 1, 2);
+    sh.stream = 1;
+    sh.fp16 = 1;
+    sh.strip = 4;
+    return sh;
+  endfunction
+
   // Reset in mid-traffic, then a descriptor in the first cycle after reset
   task automatic test_reset();
     shape_t a, b, e;
+    model_on = 0;
     a = mk(MODE_DIRECT, 20, 9, 13, 16, 1, 0, 1, 1);
     b = mk(MODE_DIRECT, 12, 5, 40, 16, 1, 0, 1, 2);
     b.stream = 1;
     e = mk(MODE_WINO2, 14, 14, 8, 16, 1, 0, 2, 2);
-    shape_of[0] = a;
-    shape_of[1] = b;
+    if (fp_strip) begin
+      b = fp_strip_shape();
+      e.fp16 = 1;
+      e.strip = 2;
+    end
+    shape_of[0]  = a;
+    shape_of[1]  = b;
     shape_of[10] = e;
-    desc_tab[0] = desc_of(a, 0);
-    desc_tab[1] = desc_of(b, 20000);
+    desc_tab[0]  = desc_of(a, 0);
+    desc_tab[1]  = desc_of(b, 20000);
     desc_tab[10] = desc_of(e, 0);
     send(0, desc_tab[0]);
     send(1, desc_tab[1]);
@@ -1176,6 +1763,8 @@ module pnp_seq_tb;
     kreq_q.delete();
     acc[0].valid = 0;
     acc[1].valid = 0;
+    array_leave = -1;
+    fp_fire_cycle = -1;
     desc = desc_tab[10];
     desc_idx = 10;
     desc_valid = 1'b1;
@@ -1199,11 +1788,17 @@ module pnp_seq_tb;
   task automatic test_drop(input int use_abort);
     shape_t a, b, c, e;
     longint t0;
+    model_on = 0;
     a = mk(MODE_DIRECT, 20, 9, 13, 16, 1, 0, 1, 1);
     b = mk(MODE_DIRECT, 12, 5, 40, 16, 1, 0, 1, 2);
     b.stream = 1;
     c = mk(MODE_CONV1, 20, 7, 8, 40, 0, 0, 2, 2);
     e = mk(MODE_WINO2, 14, 14, 8, 16, 1, 0, 2, 2);
+    if (fp_strip) begin
+      b = fp_strip_shape();
+      e.fp16 = 1;
+      e.strip = 2;
+    end
     shape_of[0] = a;
     shape_of[1] = b;
     shape_of[2] = c;
@@ -1252,7 +1847,7 @@ module pnp_seq_tb;
     drop_valid = 1'b0;
     @(negedge clk);
     for (int n = 0; n < SLOTS; n++)
-      if (dut.slot_state_r[n] != SLOT_FREE) fail("slot not free after clear");
+      if (slot_state[n] != SLOT_FREE) fail("slot not free after clear");
     if (kreq_q.size() != 0) fail("kernel requests left after the drop");
     send(3, desc_tab[3]);
     while (!(done_order.size() != 0 && done_order[done_order.size()-1] == 3)) @(posedge clk);
@@ -1268,6 +1863,8 @@ module pnp_seq_tb;
     done_count = 0;
     max_cycles = MAX_CYCLES_DEFAULT;
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    quick = $test$plusargs("quick");
+    fp_strip = $test$plusargs("fp_strip");
     if (!$value$plusargs("test=%s", name)) name = "shapes";
     rst_n = 1'b0;
     abort = 1'b0;
@@ -1303,6 +1900,10 @@ module pnp_seq_tb;
       "random": test_random();
       "abort": test_drop(1);
       "drop_open": test_drop(2);
+      "wino4": test_wino4();
+      "strip": test_strip();
+      "fp16": test_fp16();
+      "format": test_format();
       default: fail({"unknown test ", name});
     endcase
     if (errors == 0) $display("TEST PASSED");
