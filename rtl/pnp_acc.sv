@@ -2,6 +2,7 @@
 
 module pnp_acc
   import pnp_pkg::*;
+  import pnp_acc_pkg::*;
 (
     input  logic   i_clk,
     input  logic   i_rst_n,
@@ -26,34 +27,20 @@ module pnp_acc
   localparam int unsigned BUFFERS = 2;
   localparam int unsigned ROW_AW = $clog2(ACC_ROWS);
   localparam int unsigned ROW_W = LANES * ACC_W;
-  localparam int unsigned OX_W = 13;
-  localparam int unsigned OY_W = 11;
   localparam int unsigned META_W = OX_W + OY_W;
-  localparam int unsigned JOBQ_DEPTH = 4;
-  localparam int unsigned JOBQ_AW = $clog2(JOBQ_DEPTH);
-  localparam int unsigned ROWQ_DEPTH = 4;
+  localparam int unsigned TILE_AW = $clog2(BATCH_MAX);
+  localparam int unsigned ROWQ_DEPTH = 6;
   localparam int unsigned ROWQ_AW = $clog2(ROWQ_DEPTH);
   localparam int unsigned BEATS_PER_ROW = GROUPS / DRAIN_PX;
   localparam int unsigned BEAT_AW = $clog2(BEATS_PER_ROW);
 
   localparam int unsigned XF_W = ACC_W + 2;
-  typedef acc_t [GROUPS-1:0][LANES-1:0] acc_row_t;
   typedef logic signed [XF_W-1:0] xf_t;
   typedef xf_t [2*DRAIN_PX-1:0][LANES-1:0] xf_row_t;
 
-  // Drained row waiting for the output transform
-  typedef struct packed {
-    acc_row_t data;
-    logic [OX_W-1:0] ox;
-    logic [OY_W-1:0] oy;
-    logic quad;
-    logic first;
-    logic last;
-    logic [JOBQ_AW-1:0] slot;
-  } drow_t;
-
   // Step fields kept through the update
   typedef struct packed {
+    logic fp16;
     logic buffer;
     logic [ROW_AW-1:0] row;
     logic acc_last;
@@ -61,7 +48,7 @@ module pnp_acc
     logic [OY_W-1:0] oy;
   } upd_t;
 
-  // Step pipeline: read, capture, add, write
+  // Step pipeline: read, capture, add, write (INT8 writes in t3, FP32 in t4)
   logic step_work;
   upd_t t0_step;
   logic t1_valid_r;
@@ -76,14 +63,20 @@ module pnp_acc
   acc_row_t t2_old_r;
   logic t3_valid_r;
   logic t3_work_r;
-  logic t3_buffer_r;
-  logic [ROW_AW-1:0] t3_row_r;
-  logic t3_last_r;
-  logic [OX_W-1:0] t3_ox_r;
-  logic [OY_W-1:0] t3_oy_r;
+  upd_t t3_step_r;
   acc_row_t t3_sum_r;
+  logic t4_valid_r;
+  logic t4_work_r;
+  upd_t t4_step_r;
   acc_row_t t2_sum;
   acc_row_t t1_old;
+  logic [GROUPS-1:0][LANES-1:0][31:0] fp_sum;
+  logic int_write;
+  logic fp_write;
+  logic write_buffer;
+  logic [ROW_AW-1:0] write_row;
+  acc_row_t write_data;
+  logic [META_W-1:0] write_meta;
 
   // RAM ports per buffer
   logic [BUFFERS-1:0] ram_re;
@@ -107,20 +100,24 @@ module pnp_acc
   logic [6:0] start_tiles;
   mode_e start_mode;
 
-  // Drain reader
+  // Drain reader; F(4x4) reads rows t, t + 16 and t + 32 of each tile t
   logic drain_active_r;
   logic drain_buf_r;
-  logic [ROW_AW-1:0] drain_row_r;
-  logic [ROW_AW-1:0] drain_last_row_r;
-  logic drain_quad_r;
+  logic [TILE_AW-1:0] drain_tile_r;
+  logic [TILE_AW-1:0] drain_last_tile_r;
+  logic [1:0] drain_round_r;
+  form_e drain_form_r;
   logic [JOBQ_AW-1:0] drain_slot_r;
+  form_e start_form;
+  logic [ROW_AW-1:0] drain_row;
+  logic drain_tile_done;
   logic drain_rd;
   logic drain_rd_last;
   logic d1_valid_r;
   logic d1_buf_r;
   logic d1_first_r;
   logic d1_last_r;
-  logic d1_quad_r;
+  form_e d1_form_r;
   logic [JOBQ_AW-1:0] d1_slot_r;
   logic drained_valid_r;
   logic drained_buf_r;
@@ -132,10 +129,20 @@ module pnp_acc
   logic [ROWQ_DEPTH-1:0] rowq_load;
   logic [ROWQ_DEPTH-1:0] rowq_shift;
   logic rowq_push;
-  logic rowq_pop;
+  logic [1:0] rowq_pop;
   drow_t rowq_in;
   drow_t rowq_head;
   logic [ROWQ_AW+1:0] rowq_claimed;
+  logic head_int;
+  logic head_fp;
+
+  // FP32 output transform
+  logic fpx_valid;
+  logic fpx_pop;
+  logic fpx_out_valid;
+  fbeat_t fpx_beat;
+  logic fpx_busy;
+  logic int_pop;
 
   // Output transform stages
   logic [BEAT_AW-1:0] beat_r;
@@ -166,6 +173,7 @@ module pnp_acc
   assign step_work = i_p_valid & ~i_p_step.idle;
 
   always_comb begin
+    t0_step.fp16 = i_p_step.fp16;
     t0_step.buffer = i_p_step.buffer;
     t0_step.row = i_p_step.row;
     t0_step.acc_last = i_p_step.acc_last;
@@ -181,6 +189,8 @@ module pnp_acc
       t2_work_r  <= 1'b0;
       t3_valid_r <= 1'b0;
       t3_work_r  <= 1'b0;
+      t4_valid_r <= 1'b0;
+      t4_work_r  <= 1'b0;
     end else if (i_clear) begin
       t1_valid_r <= 1'b0;
       t1_work_r  <= 1'b0;
@@ -188,6 +198,8 @@ module pnp_acc
       t2_work_r  <= 1'b0;
       t3_valid_r <= 1'b0;
       t3_work_r  <= 1'b0;
+      t4_valid_r <= 1'b0;
+      t4_work_r  <= 1'b0;
     end else begin
       t1_valid_r <= i_p_valid;
       t1_work_r  <= step_work;
@@ -195,6 +207,8 @@ module pnp_acc
       t2_work_r  <= t1_work_r;
       t3_valid_r <= t2_valid_r;
       t3_work_r  <= t2_work_r;
+      t4_valid_r <= t3_valid_r;
+      t4_work_r  <= t3_work_r;
     end
   end
 
@@ -211,27 +225,31 @@ module pnp_acc
     if (t1_valid_r) begin
       t2_step_r <= t1_step_r;
     end
-    if (t1_work_r) begin
+    if (t1_work_r && !t1_step_r.fp16) begin
       t2_psum_r <= t1_psum_r;
       t2_old_r  <= t1_old;
     end
     if (t2_valid_r) begin
-      t3_buffer_r <= t2_step_r.buffer;
-      t3_row_r <= t2_step_r.row;
-      t3_last_r <= t2_step_r.acc_last;
-      t3_ox_r <= t2_step_r.ox;
-      t3_oy_r <= t2_step_r.oy;
+      t3_step_r <= t2_step_r;
     end
-    if (t2_work_r) begin
+    if (t2_work_r && !t2_step_r.fp16) begin
       t3_sum_r <= t2_sum;
+    end
+    if (t3_valid_r) begin
+      t4_step_r <= t3_step_r;
     end
   end
 
-  // Zero the old row of a writing step before it is registered
+  // Replace the old row of a writing step by zero, -0 in FP32
   // The add flag selects thousands of bits, so it is decoded with the buffer
-  // select a stage early and leaves the adder stage a plain add.
+  // select a stage early and leaves the adder stage a plain add. FP32 -0 is
+  // the identity of the IEEE addition, so a write keeps a -0 sum.
   always_comb begin
-    t1_old = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int l = 0; l < LANES; l++) begin
+        t1_old[g][l] = {{(ACC_W - 32) {1'b0}}, t1_step_r.fp16, 31'd0};
+      end
+    end
     for (int b = 0; b < BUFFERS; b++) begin
       if (t1_take_r[b]) begin
         t1_old = ram_rdata[b];
@@ -248,12 +266,46 @@ module pnp_acc
     end
   end
 
+  // Add in FP32 straight from the read data, one rounding per update
+  for (genvar g = 0; g < GROUPS; g++) begin : g_fp_group
+    for (genvar l = 0; l < LANES; l++) begin : g_fp_lane
+      pnp_fp_add u_add (
+          .i_clk(i_clk),
+          .i_en (1'b1),
+          .i_a  (t1_old[g][l][31:0]),
+          .i_b  (t1_psum_r[g][l]),
+          .o_sum(fp_sum[g][l])
+      );
+    end
+  end
+
+  // Write INT8 sums in t3 and FP32 sums in t4; formats never share the pipeline
+  assign int_write = t3_work_r & ~t3_step_r.fp16;
+  assign fp_write  = t4_work_r & t4_step_r.fp16;
+
+  always_comb begin
+    write_buffer = t3_step_r.buffer;
+    write_row = t3_step_r.row;
+    write_data = t3_sum_r;
+    write_meta = {t3_step_r.ox, t3_step_r.oy};
+    if (fp_write) begin
+      write_buffer = t4_step_r.buffer;
+      write_row = t4_step_r.row;
+      write_meta = {t4_step_r.ox, t4_step_r.oy};
+      for (int g = 0; g < GROUPS; g++) begin
+        for (int l = 0; l < LANES; l++) begin
+          write_data[g][l] = ACC_W'(fp_sum[g][l]);
+        end
+      end
+    end
+  end
+
   // Share each buffer's read port between steps and the drain
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
       ram_re[b] = 1'b0;
-      ram_raddr[b] = drain_row_r;
-      ram_we[b] = t3_work_r & (t3_buffer_r == 1'(b));
+      ram_raddr[b] = drain_row;
+      ram_we[b] = (int_write | fp_write) & (write_buffer == 1'(b));
       if (step_work && i_p_step.buffer == 1'(b)) begin
         ram_re[b] = 1'b1;
         ram_raddr[b] = i_p_step.row;
@@ -275,8 +327,8 @@ module pnp_acc
           .i_raddr(ram_raddr[b]),
           .o_rdata(ram_rdata[b][g]),
           .i_we(ram_we[b]),
-          .i_waddr(t3_row_r),
-          .i_wdata(t3_sum_r[g])
+          .i_waddr(write_row),
+          .i_wdata(write_data[g])
       );
     end
 
@@ -289,8 +341,8 @@ module pnp_acc
         .i_raddr(ram_raddr[b]),
         .o_rdata(meta_rdata[b]),
         .i_we(ram_we[b]),
-        .i_waddr(t3_row_r),
-        .i_wdata({t3_ox_r, t3_oy_r})
+        .i_waddr(write_row),
+        .i_wdata(write_meta)
     );
   end
 
@@ -345,7 +397,8 @@ module pnp_acc
       full_r <= '0;
     end else begin
       for (int b = 0; b < BUFFERS; b++) begin
-        if (t3_valid_r && t3_last_r && t3_buffer_r == 1'(b)) begin
+        if (t3_valid_r && t3_step_r.acc_last && !t3_step_r.fp16 && t3_step_r.buffer == 1'(b) ||
+            t4_valid_r && t4_step_r.acc_last && t4_step_r.fp16 && t4_step_r.buffer == 1'(b)) begin
           full_r[b] <= 1'b1;
         end else if (drain_rd_last && drain_buf_r == 1'(b)) begin
           full_r[b] <= 1'b0;
@@ -357,7 +410,21 @@ module pnp_acc
   // Read one row a cycle while the row queue has room for it
   assign rowq_claimed = (ROWQ_AW + 2)'(rowq_count_r) + (ROWQ_AW + 2)'(d1_valid_r);
   assign drain_rd = drain_active_r & (rowq_claimed < (ROWQ_AW + 2)'(ROWQ_DEPTH));
-  assign drain_rd_last = drain_rd & (drain_row_r == drain_last_row_r);
+  assign drain_tile_done = (drain_form_r != FORM_FP_F4) || (drain_round_r == 2'd2);
+  assign drain_rd_last = drain_rd & drain_tile_done & (drain_tile_r == drain_last_tile_r);
+  assign drain_row = ROW_AW'(drain_tile_r) + ROW_AW'(drain_round_r) * ROW_AW'(ROUND_ROWS);
+
+  always_comb begin
+    if (!jobq_r[jobq_start_r].fp16) begin
+      start_form = (start_mode == MODE_WINO2) ? FORM_QUAD : FORM_LINE;
+    end else if (start_mode == MODE_WINO4) begin
+      start_form = FORM_FP_F4;
+    end else if (start_mode == MODE_WINO2) begin
+      start_form = FORM_FP_F2;
+    end else begin
+      start_form = FORM_FP_LINE;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -382,18 +449,24 @@ module pnp_acc
   always_ff @(posedge i_clk) begin
     if (job_start) begin
       drain_buf_r <= start_buf;
-      drain_row_r <= '0;
-      drain_last_row_r <= ROW_AW'(start_tiles - 7'd1);
-      drain_quad_r <= start_mode == MODE_WINO2;
+      drain_tile_r <= '0;
+      drain_round_r <= '0;
+      drain_last_tile_r <= TILE_AW'(start_tiles - 7'd1);
+      drain_form_r <= start_form;
       drain_slot_r <= jobq_start_r;
     end else if (drain_rd) begin
-      drain_row_r <= drain_row_r + 1'b1;
+      if (drain_tile_done) begin
+        drain_tile_r  <= drain_tile_r + 1'b1;
+        drain_round_r <= '0;
+      end else begin
+        drain_round_r <= drain_round_r + 1'b1;
+      end
     end
     if (drain_rd) begin
       d1_buf_r   <= drain_buf_r;
-      d1_first_r <= drain_row_r == '0;
+      d1_first_r <= (drain_tile_r == '0) && (drain_round_r == '0);
       d1_last_r  <= drain_rd_last;
-      d1_quad_r  <= drain_quad_r;
+      d1_form_r  <= drain_form_r;
       d1_slot_r  <= drain_slot_r;
     end
     if (drain_rd_last) begin
@@ -408,7 +481,7 @@ module pnp_acc
   always_comb begin
     rowq_in.data = ram_rdata[d1_buf_r];
     {rowq_in.ox, rowq_in.oy} = meta_rdata[d1_buf_r];
-    rowq_in.quad = d1_quad_r;
+    rowq_in.form = d1_form_r;
     rowq_in.first = d1_first_r;
     rowq_in.last = d1_last_r;
     rowq_in.slot = d1_slot_r;
@@ -420,21 +493,23 @@ module pnp_acc
   assign rowq_push = d1_valid_r;
   assign rowq_head = rowq_r[0];
   assign rowq_fill = rowq_count_r - (ROWQ_AW + 1)'(rowq_pop);
+  assign rowq_pop  = fpx_pop ? ((rowq_head.form == FORM_FP_F4) ? 2'd3 : 2'd1) : 2'(int_pop);
 
   always_comb begin
     for (int e = 0; e < ROWQ_DEPTH; e++) begin
-      rowq_load[e]  = rowq_push & (rowq_fill == (ROWQ_AW + 1)'(e));
-      rowq_shift[e] = rowq_pop & ((ROWQ_AW + 1)'(e + 1) < rowq_count_r);
+      rowq_load[e] = rowq_push & (rowq_fill == (ROWQ_AW + 1)'(e));
+      rowq_shift[e] = (rowq_pop != '0) & ((ROWQ_AW + 1)'(e) + (ROWQ_AW + 1)'(rowq_pop) < rowq_count_r);
     end
   end
 
-  // The last entry never shifts, and its source index wraps only to stay in range.
+  // A pop moves the queue by one row, or by the three rows of an F(4x4) tile.
+  // Source indices wrap only to stay in range; those entries never shift.
   for (genvar e = 0; e < ROWQ_DEPTH; e++) begin : g_rowq
     always_ff @(posedge i_clk) begin
       if (rowq_load[e]) begin
         rowq_r[e] <= rowq_in;
       end else if (rowq_shift[e]) begin
-        rowq_r[e] <= rowq_r[(e+1)%ROWQ_DEPTH];
+        rowq_r[e] <= (rowq_pop == 2'd3) ? rowq_r[(e+3)%ROWQ_DEPTH] : rowq_r[(e+1)%ROWQ_DEPTH];
       end
     end
   end
@@ -449,15 +524,34 @@ module pnp_acc
     end
   end
 
+  // Route the head row by format; one transform drains before the other starts
+  assign head_int = (rowq_count_r != '0) && (rowq_head.form inside {FORM_LINE, FORM_QUAD});
+  assign head_fp = (rowq_count_r != '0) && !head_int;
+  assign fpx_valid = head_fp & ~x1_valid_r & ~x2_valid_r &
+      ((rowq_head.form != FORM_FP_F4) || (rowq_count_r >= (ROWQ_AW + 1)'(3)));
+
+  pnp_acc_fpx u_fpx (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_clear),
+      .i_valid(fpx_valid),
+      .i_rows (rowq_r[2:0]),
+      .o_pop  (fpx_pop),
+      .o_valid(fpx_out_valid),
+      .o_beat (fpx_beat),
+      .i_ready(i_drain_ready),
+      .o_busy (fpx_busy)
+  );
+
   // Stage one: pick a row beat, or the column pass of A^T M A
   assign x2_ready = ~x2_valid_r | i_drain_ready;
   assign x1_ready = ~x1_valid_r | x2_ready;
-  assign x1_load  = (rowq_count_r != '0) & x1_ready;
-  assign rowq_pop = x1_load & (rowq_head.quad | (beat_r == BEAT_AW'(BEATS_PER_ROW - 1)));
+  assign x1_load = head_int & ~fpx_busy & x1_ready;
+  assign int_pop  = x1_load & ((rowq_head.form == FORM_QUAD) | (beat_r == BEAT_AW'(BEATS_PER_ROW - 1)));
 
   always_comb begin
     x1_data = '0;
-    if (rowq_head.quad) begin
+    if (rowq_head.form == FORM_QUAD) begin
       for (int c = 0; c < 4; c++) begin
         for (int l = 0; l < LANES; l++) begin
           x1_data[c][l] = XF_W'(rowq_head.data[c][l]) + XF_W'(rowq_head.data[4+c][l])
@@ -483,7 +577,7 @@ module pnp_acc
       beat_r <= '0;
       x1_valid_r <= 1'b0;
     end else begin
-      if (x1_load && !rowq_head.quad) begin
+      if (x1_load && rowq_head.form != FORM_QUAD) begin
         beat_r <= beat_r + 1'b1;
       end
       if (x1_ready) begin
@@ -495,11 +589,11 @@ module pnp_acc
   always_ff @(posedge i_clk) begin
     if (x1_load) begin
       x1_data_r <= x1_data;
-      x1_x_r <= rowq_head.ox + OX_W'(rowq_head.quad ? 0 : DRAIN_PX * beat_r);
+      x1_x_r <= rowq_head.ox + OX_W'((rowq_head.form == FORM_QUAD) ? 0 : DRAIN_PX * beat_r);
       x1_y_r <= rowq_head.oy;
-      x1_quad_r <= rowq_head.quad;
-      x1_first_r <= rowq_head.first & (rowq_head.quad | (beat_r == '0));
-      x1_last_r <= rowq_head.last & rowq_pop;
+      x1_quad_r <= rowq_head.form == FORM_QUAD;
+      x1_first_r <= rowq_head.first & ((rowq_head.form == FORM_QUAD) | (beat_r == '0));
+      x1_last_r <= rowq_head.last & int_pop;
       x1_slot_r <= rowq_head.slot;
     end
   end
@@ -548,8 +642,8 @@ module pnp_acc
     end
   end
 
-  // Drain beats
-  assign o_drain_valid = x2_valid_r;
+  // Drain beats; an FP16 beat carries one pixel in data[0]
+  assign o_drain_valid = x2_valid_r | fpx_out_valid;
 
   always_comb begin
     o_drain.data = x2_data_r;
@@ -559,26 +653,42 @@ module pnp_acc
     o_drain.first = x2_first_r;
     o_drain.last = x2_last_r;
     o_drain.job = jobq_r[x2_slot_r];
+    if (fpx_out_valid) begin
+      o_drain.data = '0;
+      for (int l = 0; l < LANES; l++) begin
+        o_drain.data[0][l] = ACC_W'(fpx_beat.data[l]);
+      end
+      o_drain.x = fpx_beat.x;
+      o_drain.y = fpx_beat.y;
+      o_drain.quad = 1'b0;
+      o_drain.first = fpx_beat.first;
+      o_drain.last = fpx_beat.last;
+      o_drain.job = jobq_r[fpx_beat.slot];
+    end
   end
 
   // Queued jobs of unfinished accumulations and completed buffers without a
   // job do not count as busy, so an abort can reach idle and clear them.
-  assign o_idle = ~t1_valid_r & ~t2_valid_r & ~t3_valid_r & ~job_start & ~drain_active_r
-      & ~d1_valid_r & (rowq_count_r == '0) & ~x1_valid_r & ~x2_valid_r;
+  assign o_idle = ~t1_valid_r & ~t2_valid_r & ~t3_valid_r & ~t4_valid_r & ~job_start
+      & ~drain_active_r & ~d1_valid_r & (rowq_count_r == '0) & ~x1_valid_r & ~x2_valid_r & ~fpx_busy;
 
 `ifndef SYNTHESIS
   logic last_job_known_r;
   logic last_job_buf_r;
   logic last_acc_known_r;
   logic last_acc_buf_r;
+  logic [BUFFERS-1:0][ACC_ROWS-1:0] written_r;
+  logic pipe_int;
+  logic pipe_fp;
 
-  // Track buffer order for the assertions
+  // Track buffer order and written rows for the assertions
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       last_job_known_r <= 1'b0;
       last_job_buf_r   <= 1'b0;
       last_acc_known_r <= 1'b0;
       last_acc_buf_r   <= 1'b0;
+      written_r        <= '0;
     end else begin
       if (job_push) begin
         last_job_known_r <= 1'b1;
@@ -587,6 +697,12 @@ module pnp_acc
       if (i_p_valid && i_p_step.acc_last) begin
         last_acc_known_r <= 1'b1;
         last_acc_buf_r   <= i_p_step.buffer;
+      end
+      if (drain_rd_last) begin
+        written_r[drain_buf_r] <= '0;
+      end
+      if (step_work && !i_p_step.add) begin
+        written_r[i_p_step.buffer][i_p_step.row] <= 1'b1;
       end
     end
   end
@@ -597,10 +713,47 @@ module pnp_acc
     step_work |->
       !(t1_work_r && t1_step_r.buffer == i_p_step.buffer && t1_step_r.row == i_p_step.row) &&
       !(t2_work_r && t2_step_r.buffer == i_p_step.buffer && t2_step_r.row == i_p_step.row) &&
-      !(t3_work_r && t3_buffer_r == i_p_step.buffer && t3_row_r == i_p_step.row);
+      !(t3_work_r && t3_step_r.buffer == i_p_step.buffer && t3_step_r.row == i_p_step.row) &&
+      !(t4_work_r && t4_step_r.fp16 && t4_step_r.buffer == i_p_step.buffer &&
+        t4_step_r.row == i_p_step.row);
   endproperty
   a_row_hazard :
   assert property (p_row_hazard);
+
+  // Only rows written since the buffer's last drain are added to or drained
+  property p_add_written;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    step_work && i_p_step.add |-> written_r[i_p_step.buffer][i_p_step.row];
+  endproperty
+  a_add_written :
+  assert property (p_add_written);
+
+  property p_drain_written;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    drain_rd |-> written_r[drain_buf_r][drain_row];
+  endproperty
+  a_drain_written :
+  assert property (p_drain_written);
+
+  // INT8 and FP16 steps never share the update pipeline
+  assign pipe_int = (t1_valid_r & ~t1_step_r.fp16) | (t2_valid_r & ~t2_step_r.fp16) |
+      (t3_valid_r & ~t3_step_r.fp16);
+  assign pipe_fp = (t1_valid_r & t1_step_r.fp16) | (t2_valid_r & t2_step_r.fp16) |
+      (t3_valid_r & t3_step_r.fp16) | (t4_valid_r & t4_step_r.fp16);
+
+  property p_one_format;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear) !(pipe_int && pipe_fp);
+  endproperty
+  a_one_format :
+  assert property (p_one_format);
+
+  // FP16 steps arrive at most one per FP_STEP_CYCLES cycles
+  property p_fp_step_rate;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_p_valid && i_p_step.fp16 |=> !i_p_valid [* FP_STEP_CYCLES - 1];
+  endproperty
+  a_fp_step_rate :
+  assert property (p_fp_step_rate);
 
   // Steps never reach a buffer that waits for its drain
   property p_step_into_free_buffer;
@@ -632,10 +785,11 @@ module pnp_acc
   a_acc_order :
   assert property (p_acc_order);
 
+  // F(4x4) is FP16 only, with at most one round of tiles
   property p_job_tiles;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    job_push |-> i_job.tiles != '0 && i_job.tiles <= 7'(ACC_ROWS) && !i_job.fp16 &&
-      (i_job.mode != MODE_WINO4);
+    job_push |-> i_job.tiles != '0 && i_job.tiles <= 7'(ACC_ROWS) &&
+      (i_job.mode != MODE_WINO4 || i_job.fp16 && i_job.tiles <= 7'(ROUND_ROWS));
   endproperty
   a_job_tiles :
   assert property (p_job_tiles);
@@ -650,15 +804,22 @@ module pnp_acc
   a_drain_hold :
   assert property (p_drain_hold);
 
+  property p_one_transform;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear) !(x2_valid_r && fpx_out_valid);
+  endproperty
+  a_one_transform :
+  assert property (p_one_transform);
+
   property p_rowq_bound;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    rowq_push |-> rowq_count_r < (ROWQ_AW + 1)'(ROWQ_DEPTH) || rowq_pop;
+    rowq_push |-> rowq_count_r < (ROWQ_AW + 1)'(ROWQ_DEPTH) || rowq_pop != '0;
   endproperty
   a_rowq_bound :
   assert property (p_rowq_bound);
 
   property p_rowq_pop_nonempty;
-    @(posedge i_clk) disable iff (!i_rst_n || i_clear) rowq_pop |-> rowq_count_r != '0;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    rowq_pop != '0 |-> rowq_count_r >= (ROWQ_AW + 1)'(rowq_pop);
   endproperty
   a_rowq_pop_nonempty :
   assert property (p_rowq_pop_nonempty);

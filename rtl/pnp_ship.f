@@ -3,6 +3,7 @@ rtl/pnp_dma_pkg.sv
 rtl/pnp_ktx_pkg.sv
 rtl/pnp_seq_pkg.sv
 rtl/pnp_fp_pkg.sv
+rtl/pnp_acc_pkg.sv
 rtl/pnp_ram_1p.sv
 rtl/pnp_ram_2p.sv
 rtl/pnp_fp_norm.sv
@@ -44,6 +45,8 @@ rtl/pnp_ktx.sv
 rtl/pnp_mac_cell.sv
 rtl/pnp_mac_group.sv
 rtl/pnp_mac.sv
+rtl/pnp_acc_fsum.sv
+rtl/pnp_acc_fpx.sv
 rtl/pnp_acc.sv
 rtl/pnp_vpu_lane.sv
 rtl/pnp_vpu_pack.sv

@@ -123,12 +123,16 @@ module tb_pnp_acc;
     return j;
   endfunction
 
+  // Random step fields of an INT8 layer
   function automatic step_t random_step();
     logic [$bits(step_t)-1:0] raw;
+    step_t s;
     for (int i = 0; i < $bits(step_t); i += 32) begin
       raw[i+:32] = $urandom;
     end
-    return step_t'(raw);
+    s = step_t'(raw);
+    s.fp16 = 1'b0;
+    return s;
   endfunction
 
   // Output transform of the reference: Y = A^T M A, wrapped to 38 bits, divided by 4

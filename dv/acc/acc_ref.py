@@ -1,0 +1,513 @@
+#!/usr/bin/env python3
+"""Accumulator vectors: steps, jobs and the drain beats that they must give.
+
+The expected beats come from this file's own reference of the FP16 numerics
+(FP32 read-modify-write in NumPy float32, the output transform as a fused sum
+in exact integers) and of the INT8 accumulation. The FP16 testbench runs it at
+the start of each test; the files go to --out and are never committed.
+"""
+import argparse
+import os
+import sys
+
+import numpy as np
+
+# Layer modes, as in the descriptor
+MODE_DIRECT, MODE_WINO2, MODE_WINO4, MODE_DW, MODE_CONV1, MODE_MATMUL = range(6)
+DIRECT_MODES = (MODE_DIRECT, MODE_DW, MODE_CONV1, MODE_MATMUL)
+
+GROUPS = 16
+LANES = 8
+ROWS = 64
+ROUND_ROWS = 16
+ACC_W = 36
+RMW_STEPS = 4
+FSUM_P = 24
+FSUM_G = 3
+QNAN32 = 0x7FC00000
+
+AT2 = [[1, 1, 1, 0], [0, 1, -1, -1]]
+AT4 = [[1, 1, 1, 1, 1, 0], [0, 1, -1, 2, -2, 0], [0, 1, 1, 4, 4, 0], [0, 1, -1, 8, -8, 1]]
+
+# Named vector sets: profile, data seed, accumulations
+VECTOR_SETS = {
+    "acc_fp_random": ("random", 101, 24),
+    "acc_fp_specials": ("specials", 102, 20),
+    "acc_fp_cancel": ("cancel", 103, 20),
+    "acc_fp_overflow": ("overflow", 104, 16),
+    "acc_fp_f4": ("f4", 105, 16),
+    "acc_fp_f4_stale": ("f4_stale", 106, 18),
+    "acc_fp_xform": ("xform", 107, 24),
+    "acc_fp_direct": ("direct", 108, 12),
+    "acc_fp_mixed": ("mixed", 109, 24),
+    "acc_fp_directed": ("directed", 110, 8),
+}
+
+FP32_MAX = 0x7F7FFFFF
+FP32_INF = 0x7F800000
+FP32_ONE = 0x3F800000
+NEG = 0x80000000
+
+# Directed values: FP32 bits written as they are
+KEPT = [NEG, 0, 1, NEG | 1, 0x007FFFFF, FP32_MAX, NEG | FP32_MAX, FP32_INF, NEG | FP32_INF,
+        0x7FC00000, 0x7F800001, 0xFFC00123, FP32_ONE, 0x00800000]
+
+# Directed pairs of a write and an add, with the IEEE results they test
+PAIRS = [
+    (NEG, NEG),                        # -0 + -0 = -0
+    (NEG, 0), (0, NEG),                # +0
+    (0x40490FDB, 0xC0490FDB),          # x + -x = +0
+    (FP32_INF, NEG | FP32_INF),        # NaN
+    (FP32_INF, FP32_MAX),              # inf
+    (FP32_MAX, FP32_MAX),              # overflow to inf
+    (NEG | FP32_MAX, NEG | 0x73000000),  # overflow by rounding
+    (0x00000003, 0x80000001),          # subnormal difference
+    (0x007FFFFF, 0x00000001),          # subnormal to normal
+    (0x00800000, 0x80000001),          # normal to subnormal
+    (FP32_ONE, 0x33800000),            # tie to even, down
+    (0x3F800001, 0x33800000),          # tie to even, up
+    (FP32_ONE, 0xB3800000),            # 1 - 2^-24, exact
+    (0x7FC00000, FP32_ONE),            # NaN stays NaN
+]
+
+# Directed accumulations: mode, tiles, input blocks
+DIRECTED = [
+    (MODE_CONV1, 4, 1),   # specials written as they are
+    (MODE_MATMUL, 4, 2),  # IEEE pairs
+    (MODE_WINO2, 2, 1),   # transforms of signed zeros
+    (MODE_WINO4, 2, 1),   # transform overflow
+    (MODE_WINO4, 2, 1),   # subnormal transforms
+    (MODE_WINO4, 2, 2),   # cancellation to +0, -0 sums
+    (MODE_WINO2, 2, 1),   # NaN at a tile corner, infinities of both signs
+    (MODE_WINO4, 1, 1),   # infinities read by one output each
+]
+
+
+def directed_value(case, index, tile, pos, lane, rng):
+    """Bits of one psum of a directed accumulation, or None for a random one."""
+    flat = (tile * GROUPS + pos) * LANES + lane
+    if case == 0:
+        return KEPT[flat % len(KEPT)]
+    if case == 1:
+        return PAIRS[flat % len(PAIRS)][min(index, 1)]
+    if case == 2:
+        return NEG if tile == 0 else (NEG if (pos + lane) % 2 else 0)
+    if case == 3:
+        return FP32_MAX if tile == 0 else (FP32_MAX | (NEG if pos % 2 else 0))
+    if case == 4:
+        return 1 if tile == 0 else (int(rng.integers(1, 1 << 23)) | (NEG if rng.random() < 0.5 else 0))
+    if case == 5:
+        return None
+    if case == 6:
+        if tile == 0:
+            return 0x7FC00000 if pos == 0 else None
+        return {5: FP32_INF, 10: NEG | FP32_INF, 15: FP32_INF}.get(pos)
+    if case == 7:
+        return {0: FP32_INF, 35: NEG | FP32_INF}.get(pos)
+    return None
+
+
+# Number helpers
+def is_nan(bits):
+    return (bits >> 23) & 0xFF == 0xFF and bits & 0x7FFFFF != 0
+
+
+def is_inf(bits):
+    return (bits >> 23) & 0xFF == 0xFF and bits & 0x7FFFFF == 0
+
+
+def rne32(sign, mag, exp):
+    """FP32 bits of (-1)^sign * mag * 2^exp, rounded to nearest even once."""
+    if mag == 0:
+        return sign << 31
+    top = mag.bit_length() - 1 + exp
+    quantum = max(top - 23, -149)
+    shift = quantum - exp
+    if shift <= 0:
+        sig = mag << -shift
+    else:
+        sig = mag >> shift
+        rest = mag - (sig << shift)
+        half = 1 << (shift - 1)
+        if rest > half or (rest == half and sig & 1):
+            sig += 1
+    if sig == 1 << 24:
+        sig >>= 1
+        quantum += 1
+    if sig < 1 << 23:
+        return (sign << 31) | sig
+    biased = quantum + 150
+    if biased >= 255:
+        return (sign << 31) | 0x7F800000
+    return (sign << 31) | (biased << 23) | (sig - (1 << 23))
+
+
+def fsum(terms, width, guard):
+    """Fused sum of terms (bits, coefficient sign, coefficient power of two)."""
+    nan = False
+    pos_inf = neg_inf = False
+    finite = []
+    all_neg = True
+    for bits, neg, power in terms:
+        sign = (bits >> 31) ^ neg
+        if not sign:
+            all_neg = False
+        exponent = (bits >> 23) & 0xFF
+        fraction = bits & 0x7FFFFF
+        if exponent == 0xFF:
+            if fraction:
+                nan = True
+            elif sign:
+                neg_inf = True
+            else:
+                pos_inf = True
+            continue
+        mant = ((1 << 23) if exponent else 0) | fraction
+        if mant:
+            finite.append((sign, mant, max(exponent, 1) - 150 + power))
+    if nan or (pos_inf and neg_inf):
+        return QNAN32
+    if pos_inf or neg_inf:
+        return (neg_inf << 31) | 0x7F800000
+    if not finite:
+        return (1 << 31) if all_neg else 0
+    anchor = max(q + width for _, _, q in finite)
+    lsb = anchor - width - guard
+    total = 0
+    for sign, mant, q in finite:
+        shift = q - lsb
+        if shift >= 0:
+            jammed = (mant << shift) << 1
+        else:
+            kept = mant >> -shift
+            jammed = 2 * kept + (1 if kept << -shift != mant else 0)
+        total += -jammed if sign else jammed
+    if total == 0:
+        return 0
+    return rne32(1 if total < 0 else 0, abs(total), lsb - 1)
+
+
+def f32_add(a, b):
+    with np.errstate(all="ignore"):
+        x = np.array([a], dtype=np.uint32).view(np.float32)
+        y = np.array([b], dtype=np.uint32).view(np.float32)
+        return int((x + y).view(np.uint32)[0])
+
+
+def output_pixel(m, at, a, b):
+    """One output of A^T M A as a fused sum of the nonzero terms."""
+    terms = []
+    for i, ci in enumerate(at[a]):
+        for j, cj in enumerate(at[b]):
+            c = ci * cj
+            if c:
+                terms.append((m[i][j], 1 if c < 0 else 0, abs(c).bit_length() - 1))
+    return fsum(terms, FSUM_P, FSUM_G)
+
+
+def wrap(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+# Self-check against NumPy: a fused sum of two terms is the IEEE sum
+def self_check(rng, count):
+    failures = 0
+    for n in range(count):
+        a, b = random_fp32(rng, 2, "random" if n % 2 else "specials")
+        if is_nan(a) or is_nan(b):
+            continue
+        got = fsum([(a, 0, 0), (b, 0, 0)], FSUM_P, FSUM_G)
+        want = f32_add(a, b)
+        if got != want and not (is_nan(got) and is_nan(want)):
+            failures += 1
+            if failures < 5:
+                print(f"self-check: fsum({a:08x}, {b:08x}) = {got:08x}, NumPy {want:08x}")
+    return failures
+
+
+# Value generation
+def random_fp32(rng, count, profile, centre=127, spread=12):
+    out = []
+    for _ in range(count):
+        pick = rng.random()
+        sign = int(rng.integers(2))
+        fraction = int(rng.integers(1 << 23))
+        if profile == "specials":
+            table = [0.35, 0.5, 0.6, 0.7, 0.8, 0.85, 0.95]
+        elif profile == "overflow":
+            table = [0.5, 0.55, 0.6, 0.65, 0.67, 0.69, 0.7]
+        elif profile == "clean":
+            table = [0.9, 0.94, 0.97, 0.998, 0.9985, 0.999, 0.9995]
+        else:
+            table = [0.85, 0.9, 0.93, 0.96, 0.97, 0.98, 0.99]
+        if pick < table[0]:
+            exponent = int(np.clip(centre + rng.integers(-spread, spread + 1), 1, 254))
+        elif pick < table[1]:
+            exponent = 0
+        elif pick < table[2]:
+            exponent, fraction = 0, 0
+        elif pick < table[3]:
+            exponent = int(rng.integers(1, 255))
+        elif pick < table[4]:
+            exponent, fraction = 255, 0
+        elif pick < table[5]:
+            exponent, fraction = 255, int(rng.integers(1, 1 << 23))
+        elif pick < table[6]:
+            exponent = int(rng.integers(249, 255))
+        else:
+            exponent = int(rng.integers(1, 4))
+        out.append((sign << 31) | (exponent << 23) | fraction)
+    return out
+
+
+class Builder:
+    """Steps, jobs and expected beats of a run of accumulations."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.stim = []
+        self.beats = []
+        self.acc = [[[[0] * LANES for _ in range(GROUPS)] for _ in range(ROWS)] for _ in range(2)]
+        self.touch = [[-RMW_STEPS] * ROWS for _ in range(2)]
+        self.steps = 0
+        self.count = 0
+        self.fp_steps = 0
+        self.int_steps = 0
+        self.kinds = {}
+
+    def idle(self, buffer, last=False, fp16=True):
+        self.stim.append(f"S 1 {int(fp16)} {buffer} 0 0 {int(last)} 0 0")
+        self.stim.append(" ".join(["0"] * (GROUPS * LANES)))
+        self.steps += 1
+
+    def step(self, buffer, row, add, last, ox, oy, values, fp16):
+        while self.steps - self.touch[buffer][row] < RMW_STEPS:
+            self.idle(buffer, fp16=fp16)
+        self.touch[buffer][row] = self.steps
+        self.stim.append(f"S 0 {int(fp16)} {buffer} {row} {int(add)} {int(last)} {ox} {oy}")
+        self.stim.append(" ".join(f"{v:08x}" for v in values))
+        self.steps += 1
+        if fp16:
+            self.fp_steps += 1
+        else:
+            self.int_steps += 1
+        entry = self.acc[buffer][row]
+        for g in range(GROUPS):
+            for lane in range(LANES):
+                v = values[g * LANES + lane]
+                if fp16:
+                    entry[g][lane] = f32_add(entry[g][lane], v) if add else v
+                else:
+                    signed = wrap(v, 32)
+                    entry[g][lane] = wrap(entry[g][lane] + signed, ACC_W) if add else signed
+
+    def values(self, profile, buffer, row, add, centre, fp16, index=0, mode=0):
+        if not fp16:
+            vals = [int(self.rng.integers(1 << 32)) for _ in range(GROUPS * LANES)]
+            for k in range(len(vals)):
+                if self.rng.random() < 0.1:
+                    vals[k] = 0x7FFFFFFF if self.rng.random() < 0.5 else 0x80000000
+            return vals
+        kind = {"f4": "clean", "f4_stale": "clean", "xform": "specials", "direct": "specials",
+                "mixed": "clean"}.get(profile, profile)
+        if profile == "directed":
+            vals = random_fp32(self.rng, GROUPS * LANES, "clean", centre)
+            tile, base = (row % ROUND_ROWS, row // ROUND_ROWS * ROUND_ROWS) if mode == MODE_WINO4 else (row, 0)
+            entry = self.acc[buffer][row]
+            for g in range(GROUPS):
+                for lane in range(LANES):
+                    value = directed_value(self.count, index, tile, base + g, lane, self.rng)
+                    if self.count == 5 and index > 0:
+                        value = entry[g][lane] ^ NEG if tile == 0 else NEG
+                    elif self.count == 5:
+                        value = value if tile == 0 else NEG
+                    if value is not None:
+                        vals[g * LANES + lane] = value
+            return vals
+        if profile == "xform" and self.count % 3 != 0:
+            # Near magnitudes, so the transform cancels; small ones give subnormal sums
+            return random_fp32(self.rng, GROUPS * LANES, "clean", centre, 2)
+        vals = random_fp32(self.rng, GROUPS * LANES, kind, centre)
+        if add and profile in ("cancel", "random", "f4"):
+            # Cancel some entries exactly, or nearly, to reach zero and tiny sums
+            share = 0.5 if profile == "cancel" else 0.1
+            entry = self.acc[buffer][row]
+            for g in range(GROUPS):
+                for lane in range(LANES):
+                    if self.rng.random() < share:
+                        old = entry[g][lane]
+                        near = int(self.rng.integers(-2, 3)) if self.rng.random() < 0.5 else 0
+                        if (old >> 23) & 0xFF == 0xFF:
+                            continue
+                        vals[g * LANES + lane] = ((old ^ 0x80000000) + near) & 0xFFFFFFFF
+        return vals
+
+    def accumulation(self, profile, buffer, mode, fp16, tiles, blocks):
+        self.stim.append(f"A {buffer} {mode} {int(fp16)} {tiles}")
+        origin = [(int(self.rng.integers(1 << 13)), int(self.rng.integers(1 << 11)))
+                  for _ in range(tiles)]
+        centre = int(self.rng.integers(60, 200))
+        if self.rng.random() < 0.25:
+            centre = int(self.rng.integers(1, 6))
+        if fp16 and mode == MODE_WINO4:
+            passes = [(ib, r) for ib in range(blocks) for r in range(3)]
+        elif mode in (MODE_DIRECT, MODE_DW):
+            passes = [(k, 0) for k in range(blocks * 9)]
+        else:
+            passes = [(k, 0) for k in range(blocks)]
+        pad_last = self.rng.random() < 0.2
+        order = list(range(tiles))
+        for number, (index, rnd) in enumerate(passes):
+            for position, t in enumerate(order):
+                row = t + ROUND_ROWS * rnd
+                add = index > 0
+                last = number == len(passes) - 1 and position == tiles - 1 and not pad_last
+                ox, oy = origin[t]
+                vals = self.values(profile, buffer, row, add, centre, fp16, index, mode)
+                self.step(buffer, row, add, last, ox, oy, vals, fp16)
+        if pad_last:
+            self.idle(buffer, last=True, fp16=fp16)
+        self.drain(buffer, mode, fp16, tiles, origin)
+        self.count += 1
+
+    def classify(self, bits):
+        exponent = (bits >> 23) & 0xFF
+        if exponent == 0xFF:
+            kind = "NaN" if bits & 0x7FFFFF else "infinity"
+        elif exponent == 0:
+            kind = "zero" if bits & 0x7FFFFF == 0 else "subnormal"
+            if kind == "zero":
+                kind = "-0" if bits >> 31 else "+0"
+        else:
+            kind = "normal"
+        self.kinds[kind] = self.kinds.get(kind, 0) + 1
+
+    def drain(self, buffer, mode, fp16, tiles, origin):
+        beats = []
+        acc = self.acc[buffer]
+        for t in range(tiles):
+            ox, oy = origin[t]
+            if not fp16 and mode == MODE_WINO2:
+                data = [[0] * LANES for _ in range(4)]
+                for lane in range(LANES):
+                    m = [[acc[t][4 * i + c][lane] for c in range(4)] for i in range(4)]
+                    for r in range(2):
+                        for s in range(2):
+                            y = sum(AT2[r][i] * m[i][c] * AT2[s][c] for i in range(4) for c in range(4))
+                            data[2 * r + s][lane] = wrap(wrap(y, ACC_W + 2) >> 2, ACC_W)
+                beats.append((0, ox, oy, 1, data))
+            elif not fp16:
+                for k in range(4):
+                    data = [[acc[t][4 * k + p][lane] for lane in range(LANES)] for p in range(4)]
+                    beats.append((0, ox + 4 * k, oy, 0, data))
+            elif mode in DIRECT_MODES:
+                for g in range(GROUPS):
+                    beats.append((1, ox + g, oy, 0, [acc[t][g][:]] + [[0] * LANES] * 3))
+            elif mode == MODE_WINO2:
+                for dy in range(2):
+                    for dx in range(2):
+                        px = [output_pixel([[acc[t][4 * i + j][lane] for j in range(4)] for i in range(4)],
+                                           AT2, dy, dx) for lane in range(LANES)]
+                        beats.append((1, ox + dx, oy + dy, 0, [px] + [[0] * LANES] * 3))
+            else:
+                def entry(i, j, lane):
+                    p = 6 * i + j
+                    return acc[t + ROUND_ROWS * (p // ROUND_ROWS)][p % ROUND_ROWS][lane]
+
+                for wy in range(2):
+                    for wx in range(2):
+                        for py in range(2):
+                            for px_ in range(2):
+                                dx, dy = 2 * wx + px_, 2 * wy + py
+                                px = [output_pixel([[entry(i, j, lane) for j in range(6)] for i in range(6)],
+                                                   AT4, dy, dx) for lane in range(LANES)]
+                                beats.append((1, ox + dx, oy + dy, 0, [px] + [[0] * LANES] * 3))
+        for n, (fp, x, y, quad, data) in enumerate(beats):
+            if fp:
+                for value in data[0]:
+                    self.classify(value)
+            first = int(n == 0)
+            last = int(n == len(beats) - 1)
+            words = " ".join(f"{v & ((1 << ACC_W) - 1):09x}" for p in range(4) for v in data[p])
+            self.beats.append(f"B {self.count} {fp} {x & 0x1FFF} {y & 0x7FF} {quad} {first} {last}")
+            self.beats.append(words)
+
+
+def plan(profile, rng, number):
+    """Mode, format, tiles and input blocks of accumulation number."""
+    fp16 = True
+    if profile in ("f4", "f4_stale"):
+        if profile == "f4_stale" and number % 3 == 0:
+            mode = [MODE_WINO2, MODE_DIRECT, MODE_CONV1][number // 3 % 3]
+        else:
+            mode = MODE_WINO4
+    elif profile == "direct":
+        mode = [MODE_DIRECT, MODE_DW, MODE_CONV1, MODE_MATMUL][number % 4]
+    elif profile == "xform":
+        mode = [MODE_WINO2, MODE_WINO4][number % 2]
+    elif profile == "directed":
+        mode, tiles, blocks = DIRECTED[number]
+        return mode, fp16, tiles, blocks
+    else:
+        mode = [MODE_WINO2, MODE_WINO4, MODE_DIRECT, MODE_CONV1, MODE_WINO2, MODE_MATMUL][number % 6]
+        if profile == "mixed" and rng.random() < 0.4:
+            fp16 = False
+            mode = [MODE_WINO2, MODE_DIRECT, MODE_CONV1][int(rng.integers(3))]
+    if mode == MODE_WINO4:
+        tiles = int(rng.choice([1, 2, 3, 5, 16, 16, int(rng.integers(1, 17))]))
+        blocks = 1 if profile == "xform" else int(rng.integers(1, 4))
+        if profile == "f4_stale":
+            tiles = int(rng.choice([16, 16, int(rng.integers(1, 17))]))
+    else:
+        tiles = int(rng.choice([1, 2, 3, 64, int(rng.integers(1, 65))]))
+        if profile == "xform":
+            blocks = 1
+        elif mode in (MODE_DIRECT, MODE_DW):
+            blocks = 1
+            tiles = min(tiles, 24)
+        else:
+            blocks = int(rng.integers(1, 4))
+        if profile == "f4_stale":
+            tiles = 64
+    return mode, fp16, tiles, blocks
+
+
+def build(name, out, tag):
+    profile, seed, count = VECTOR_SETS[name]
+    rng = np.random.default_rng(seed)
+    builder = Builder(rng)
+    for n in range(count):
+        mode, fp16, tiles, blocks = plan(profile, rng, n)
+        builder.accumulation(profile, n % 2, mode, fp16, tiles, blocks)
+    base = os.path.join(out, name + (f".{tag}" if tag else ""))
+    stim = base + ".stim"
+    beats = base + ".beats"
+    with open(stim, "w") as handle:
+        handle.write("\n".join(builder.stim + ["E"]) + "\n")
+    with open(beats, "w") as handle:
+        handle.write("\n".join(builder.beats + ["E"]) + "\n")
+    print(f"{name}: {count} accumulations, {builder.fp_steps} FP16 and {builder.int_steps} INT8 steps, "
+          f"{len(builder.beats) // 2} beats")
+    print(f"{name}: FP32 outputs " + ", ".join(f"{k} {v}" for k, v in sorted(builder.kinds.items())))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--tag", default="", help="added to the file names, so that runs never share files")
+    parser.add_argument("names", nargs="*", help="vector sets (default: all)")
+    opts = parser.parse_args()
+    os.makedirs(opts.out, exist_ok=True)
+    print("acc_ref: checking the fused sum of two terms against NumPy float32 addition")
+    failures = self_check(np.random.default_rng(1), 20000)
+    if failures:
+        print(f"acc_ref: FAILED, {failures} self-check mismatches")
+        return 1
+    for name in opts.names or sorted(VECTOR_SETS):
+        build(name, opts.out, opts.tag)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
