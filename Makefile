@@ -23,6 +23,8 @@ test: cases model-check
 cases:
 	@echo "test: generating the model's cases into $(BUILD)/cases"
 	$(PYTHON) dv/model/gen_case.py --out $(BUILD)/cases dv/tests/cases/*.json
+	@echo "test: generating the input transform's FP16 cases into $(BUILD)/itx_cases"
+	$(PYTHON) dv/itx/gen_cases.py --out $(BUILD)/itx_cases
 
 model-check:
 	@echo "test: reference model self-checks"

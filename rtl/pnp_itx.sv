@@ -2,6 +2,7 @@
 
 module pnp_itx
   import pnp_pkg::*;
+  import pnp_itx_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -24,8 +25,20 @@ module pnp_itx
 
   logic win_valid;
   step_t win_step;
-  spad_word_t [ITX_PORTS-1:0] window;
+  window_t window;
   logic fetch_idle;
+  logic down_idle;
+  logic int_valid;
+  step_t int_step;
+  vin_t int_data;
+  logic fp_valid;
+  step_t fp_step;
+  vin_t fp_data;
+  logic fp_idle;
+  logic fp_retire_valid;
+  logic fp_retire_task_last;
+  logic out_fp_r;
+  logic out_fp;
 
   // Line buffer and scratchpad reads
   pnp_itx_fetch u_fetch (
@@ -39,6 +52,7 @@ module pnp_itx
       .i_sp_gnt(i_sp_gnt),
       .i_sp_rdata(i_sp_rdata),
       .i_sp_rvalid(i_sp_rvalid),
+      .i_down_idle(down_idle),
       .o_win_valid(win_valid),
       .o_win_step(win_step),
       .o_window(window),
@@ -46,32 +60,67 @@ module pnp_itx
       .o_idle(fetch_idle)
   );
 
-  // Pixel select and transform
+  // INT8 pixel select and transform
   pnp_itx_window u_window (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(win_valid),
+      .i_valid(win_valid & ~win_step.fp16),
+      .i_step(win_step),
+      .i_window(window[0]),
+      .i_clear(i_clear),
+      .o_v_valid(int_valid),
+      .o_v_step(int_step),
+      .o_v_data(int_data)
+  );
+
+  // FP16 transform, two lanes a cycle
+  pnp_itx_fp u_fp (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(win_valid & win_step.fp16),
       .i_step(win_step),
       .i_window(window),
       .i_clear(i_clear),
-      .o_v_valid(o_v_valid),
-      .o_v_step(o_v_step),
-      .o_v_data(o_v_data)
+      .o_v_valid(fp_valid),
+      .o_v_step(fp_step),
+      .o_v_data(fp_data),
+      .o_retire_valid(fp_retire_valid),
+      .o_retire_task_last(fp_retire_task_last),
+      .o_idle(fp_idle)
   );
 
-  // Retire a step once its words are in the window register
-  assign o_retire_valid = win_valid;
-  assign o_retire_task_last = win_step.task_last;
-  assign o_idle = fetch_idle & ~o_v_valid;
+  assign down_idle = ~int_valid & fp_idle;
+
+  // Select the format of the latest step, so that the step lines hold until the next one
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_fp_r <= 1'b0;
+    end else if (i_clear) begin
+      out_fp_r <= 1'b0;
+    end else begin
+      out_fp_r <= out_fp;
+    end
+  end
+
+  assign out_fp = fp_valid | (out_fp_r & ~int_valid);
+  assign o_v_valid = int_valid | fp_valid;
+  assign o_v_step = out_fp ? fp_step : int_step;
+  assign o_v_data = out_fp ? fp_data : int_data;
+
+  // Retire a step one cycle before it reaches the array, in both formats
+  assign o_retire_valid = (win_valid & ~win_step.fp16) | fp_retire_valid;
+  assign o_retire_task_last = fp_retire_valid ? fp_retire_task_last : win_step.task_last;
+  assign o_idle = fetch_idle & ~o_v_valid & fp_idle;
 
 `ifndef SYNTHESIS
-  localparam int unsigned IN_FLIGHT_MAX = 8;
+  localparam int unsigned IN_FLIGHT_MAX = 16;
   localparam int unsigned ORDER_AW = $clog2(IN_FLIGHT_MAX);
 
   step_t order_r[IN_FLIGHT_MAX];
   logic [ORDER_AW-1:0] order_wr_r;
   logic [ORDER_AW-1:0] order_rd_r;
   logic [ORDER_AW:0] order_count_r;
+  int unsigned fp_gap_r;
 
   // Record accepted steps to check the output order
   always_ff @(posedge i_clk) begin
@@ -92,6 +141,17 @@ module pnp_itx
     end
   end
 
+  // Count the cycles since the last FP16 step left
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      fp_gap_r <= FP_STEP_CYCLES;
+    end else if (o_v_valid && o_v_step.fp16) begin
+      fp_gap_r <= 1;
+    end else if (fp_gap_r < FP_STEP_CYCLES) begin
+      fp_gap_r <= fp_gap_r + 1;
+    end
+  end
+
   // Check that steps leave in order and unchanged
   property p_output_order;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
@@ -106,12 +166,35 @@ module pnp_itx
   a_in_flight_bound :
   assert property (p_in_flight_bound);
 
+  // Leave FP_STEP_CYCLES between FP16 steps
+  property p_fp16_spacing;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    o_v_valid && o_v_step.fp16 |-> fp_gap_r >= FP_STEP_CYCLES;
+  endproperty
+  a_fp16_spacing :
+  assert property (p_fp16_spacing);
+
+  // Never output both formats at once
+  property p_one_format;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear) !(int_valid && fp_valid);
+  endproperty
+  a_one_format :
+  assert property (p_one_format);
+
   // Retire each step one cycle before it reaches the array
   property p_retire_then_output;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear) o_retire_valid |=> o_v_valid;
   endproperty
   a_retire_then_output :
   assert property (p_retire_then_output);
+
+  // Send an FP16 window to the array a fixed time after it is complete
+  property p_fp16_latency;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    win_valid && win_step.fp16 |-> ##FP_WIN_LAT o_v_valid && o_v_step.fp16;
+  endproperty
+  a_fp16_latency :
+  assert property (p_fp16_latency);
 `endif
 
 endmodule

@@ -2,6 +2,7 @@
 
 module pnp_itx_fetch
   import pnp_pkg::*;
+  import pnp_itx_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -13,23 +14,26 @@ module pnp_itx_fetch
     input logic [ITX_PORTS-1:0] i_sp_gnt,
     input spad_word_t [ITX_PORTS-1:0] i_sp_rdata,
     input logic [ITX_PORTS-1:0] i_sp_rvalid,
+    input logic i_down_idle,
     output logic o_win_valid,
     output step_t o_win_step,
-    output spad_word_t [ITX_PORTS-1:0] o_window,
+    output window_t o_window,
     input logic i_clear,
     output logic o_idle
 );
 
-  localparam int unsigned WORD_SLOTS = ITX_PORTS;
-  localparam int unsigned SHIFT_W = $clog2(WORD_SLOTS);
-  localparam int unsigned WINO_COLS = 4;
-  localparam int unsigned WINO_ROWS = 4;
-  localparam int unsigned COL_W = 12;
+  localparam int unsigned PORTS = ITX_PORTS;
+  localparam int unsigned SHIFT_W = $clog2(PORTS);
+  localparam int unsigned COL_W = 13;
+  localparam int unsigned ROWS_MAX = 6;
   localparam int unsigned FIFO_DEPTH = 2;
+  localparam int unsigned BEAT_W = 2;
+  localparam int unsigned PACE_W = $clog2(FP_STEP_CYCLES);
 
-  typedef logic [WORD_SLOTS-1:0] slot_mask_t;
+  typedef logic [PORTS-1:0] port_mask_t;
   typedef logic [COL_W-1:0] col_t;
   typedef logic [SHIFT_W-1:0] shift_t;
+  typedef logic [BEAT_W-1:0] beat_t;
 
   // Step buffer
   step_t fifo_r[FIFO_DEPTH];
@@ -38,6 +42,9 @@ module pnp_itx_fetch
   logic [1:0] fifo_count_r;
   logic fifo_push;
   logic fifo_pop;
+  logic format_ok;
+  logic format_r;
+  logic pipe_empty;
   step_t head;
 
   // Row stage
@@ -47,75 +54,116 @@ module pnp_itx_fetch
   logic row_advance;
   spad_addr_t head_base;
 
-  // Request stage, one scratchpad lane per window slot
-  logic req_valid_r;
-  step_t req_step_r;
-  slot_mask_t req_pend_r;
-  spad_addr_t [WORD_SLOTS-1:0] req_addr_r;
-  slot_mask_t req_reuse_r;
-  shift_t req_shift_r;
-  logic req_done;
-
   // Window slots of the step leaving the row stage
-  logic row_wino;
+  logic row_wino2;
+  logic row_wino4;
+  logic row_wide;
   col_t row_col;
   logic [4:0] row_words;
-  slot_mask_t row_need;
-  spad_addr_t [WORD_SLOTS-1:0] row_addr;
-  spad_addr_t [WINO_ROWS-1:0] row_offset;
+  logic [4:0] row_group;
+  beat_t row_beats;
+  port_mask_t [WIN_BEATS-1:0] row_need;
+  spad_addr_t [WIN_BEATS-1:0][PORTS-1:0] row_addr;
+  spad_addr_t [ROWS_MAX-1:0] row_offset;
 
   // Previous step of the pass
   logic key_valid_r;
+  mode_e key_mode_r;
+  logic key_fp16_r;
+  logic key_stride2_r;
   spad_addr_t key_plane_r;
   logic [15:0] key_pitch_r;
   logic [10:0] key_iy_r;
   col_t key_col_r;
-  slot_mask_t key_need_r;
+  port_mask_t [WIN_BEATS-1:0] key_need_r;
   logic row_continues;
   col_t row_col_shift;
-  slot_mask_t row_reuse;
-  slot_mask_t key_need_moved;
+  port_mask_t [WIN_BEATS-1:0] row_reuse;
+  port_mask_t [WIN_BEATS-1:0] key_need_moved;
+
+  // Request stage, one beat of one word per port at a time
+  logic req_valid_r;
+  step_t req_step_r;
+  beat_t req_beat_r;
+  beat_t req_beats_r;
+  port_mask_t req_pend_r;
+  spad_addr_t [PORTS-1:0] req_addr_r;
+  port_mask_t [WIN_BEATS-1:0] req_fetch_r;
+  spad_addr_t [WIN_BEATS-1:0][PORTS-1:0] req_table_r;
+  port_mask_t [WIN_BEATS-1:0] req_reuse_r;
+  shift_t req_shift_r;
+  logic req_beat_last;
+  logic req_granted;
+  logic req_paced;
+  logic beat_done;
+  logic step_done;
+  logic [PACE_W-1:0] pace_r;
+  port_mask_t next_fetch;
+  spad_addr_t [PORTS-1:0] next_addr;
+  port_mask_t beat_reuse;
+  spad_word_t [PORTS-1:0] arrive_words;
 
   // Read latency stages
   logic [SPAD_RD_LAT-1:0] lat_valid_r;
   step_t lat_step_r[SPAD_RD_LAT];
-  slot_mask_t lat_reuse_r[SPAD_RD_LAT];
+  beat_t lat_beat_r[SPAD_RD_LAT];
+  logic lat_last_r[SPAD_RD_LAT];
+  port_mask_t lat_reuse_r[SPAD_RD_LAT];
   shift_t lat_shift_r[SPAD_RD_LAT];
 
   // Window assembly
-  spad_word_t [WORD_SLOTS-1:0] hold_r;
-  spad_word_t [WORD_SLOTS-1:0] window_r;
-  spad_word_t [WORD_SLOTS-1:0] shift_stage[SHIFT_W+1];
-  spad_word_t [WORD_SLOTS-1:0] shifted;
-  spad_word_t [WORD_SLOTS-1:0] assembled;
+  spad_word_t [PORTS-1:0] hold_r;
+  window_t window_r;
+  spad_word_t [PORTS-1:0] shift_stage[SHIFT_W+1];
+  spad_word_t [PORTS-1:0] shifted;
+  spad_word_t [PORTS-1:0] assembled;
   logic win_valid_r;
   step_t win_step_r;
   logic arrive_valid;
   step_t arrive_step;
-  slot_mask_t arrive_reuse;
+  beat_t arrive_beat;
+  logic arrive_last;
+  port_mask_t arrive_reuse;
   shift_t arrive_shift;
+
+  // Row of the F(4x4) window carried by each half of a beat
+  function automatic int unsigned wino4_row(input int unsigned beat, input logic half);
+    unique case (beat)
+      0: return half ? 2 : 0;
+      1: return half ? 3 : 1;
+      default: return half ? 5 : 4;
+    endcase
+  endfunction
 
   // Accept steps into a two-entry buffer so that ready comes from a register
   assign o_step_ready = (fifo_count_r != 2'(FIFO_DEPTH));
   assign fifo_push = i_step_valid & o_step_ready;
   assign head = fifo_r[fifo_rd_ptr_r];
-  assign fifo_pop = (fifo_count_r != '0) & (~row_valid_r | row_advance);
+
+  // Hold a step of the other format until the pipeline is empty, so formats never overtake
+  assign pipe_empty = ~row_valid_r & ~req_valid_r & (lat_valid_r == '0) & ~win_valid_r &
+      i_down_idle;
+  assign format_ok = (head.fp16 == format_r) | pipe_empty;
+  assign fifo_pop = (fifo_count_r != '0) & (~row_valid_r | row_advance) & format_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fifo_wr_ptr_r <= 1'b0;
       fifo_rd_ptr_r <= 1'b0;
-      fifo_count_r  <= '0;
+      fifo_count_r <= '0;
+      format_r <= 1'b0;
     end else if (i_clear) begin
       fifo_wr_ptr_r <= 1'b0;
       fifo_rd_ptr_r <= 1'b0;
-      fifo_count_r  <= '0;
+      fifo_count_r <= '0;
+      format_r <= 1'b0;
     end else begin
       if (fifo_push) begin
         fifo_wr_ptr_r <= ~fifo_wr_ptr_r;
       end
       if (fifo_pop) begin
         fifo_rd_ptr_r <= ~fifo_rd_ptr_r;
+        format_r <= head.fp16;
       end
       fifo_count_r <= fifo_count_r + 2'(fifo_push) - 2'(fifo_pop);
     end
@@ -149,55 +197,84 @@ module pnp_itx_fetch
     end
   end
 
-  // Map window slots to words, one row of 16 in direct modes and 4 rows of 4 in F(2x2)
-  assign row_wino = (row_step_r.mode == MODE_WINO2);
-  assign row_col = col_t'(row_step_r.ix >> 1);
-  assign row_offset[0] = '0;
-  assign row_offset[1] = spad_addr_t'(row_step_r.row_pitch);
-  assign row_offset[2] = spad_addr_t'(row_step_r.row_pitch << 1);
-  assign row_offset[3] = spad_addr_t'(row_step_r.row_pitch << 1) + spad_addr_t'(row_step_r.row_pitch);
+  // Window shape. INT8 words hold two pixels, FP16 words one.
+  assign row_wino2 = (row_step_r.mode == MODE_WINO2);
+  assign row_wino4 = (row_step_r.mode == MODE_WINO4);
+  assign row_wide  = row_step_r.fp16 & row_step_r.stride2 & ~row_wino2 & ~row_wino4;
+  assign row_col   = row_step_r.fp16 ? col_t'(row_step_r.ix) : col_t'(row_step_r.ix >> 1);
+  assign row_beats = (row_wino4 & ~row_step_r.idle) ? beat_t'(WIN_BEATS) : beat_t'(1);
 
   always_comb begin
-    if (row_wino) begin
-      row_words = 5'd2 + 5'(row_step_r.ix[0]);
-    end else if (row_step_r.stride2) begin
-      row_words = 5'd16;
+    if (row_wino4) begin
+      row_words = 5'd6;
+      row_group = 5'd8;
+    end else if (row_wino2) begin
+      row_words = row_step_r.fp16 ? 5'd4 : 5'd2 + 5'(row_step_r.ix[0]);
+      row_group = 5'd4;
     end else begin
-      row_words = 5'd8 + 5'(row_step_r.ix[0]);
+      row_words = (row_step_r.fp16 || row_step_r.stride2) ? 5'd16 : 5'd8 + 5'(row_step_r.ix[0]);
+      row_group = 5'd16;
     end
   end
 
+  // Offsets of the window rows
   always_comb begin
-    for (int j = 0; j < WORD_SLOTS; j++) begin
-      if (row_wino) begin
-        row_need[j] = ~row_step_r.idle & (5'(j % WINO_COLS) < row_words);
-        row_addr[j] = row_base_r + row_offset[j/WINO_COLS] + spad_addr_t'(row_col) +
-            spad_addr_t'(j % WINO_COLS);
-      end else begin
-        row_need[j] = ~row_step_r.idle & (5'(j) < row_words);
-        row_addr[j] = row_base_r + spad_addr_t'(row_col) + spad_addr_t'(j);
+    row_offset[0] = '0;
+    row_offset[1] = spad_addr_t'(row_step_r.row_pitch);
+    row_offset[2] = spad_addr_t'(row_step_r.row_pitch) << 1;
+    row_offset[3] = row_offset[2] + row_offset[1];
+    row_offset[4] = spad_addr_t'(row_step_r.row_pitch) << 2;
+    row_offset[5] = row_offset[4] + row_offset[1];
+  end
+
+  // Map slots to words: F(4x4) rows in pairs {0, 2}, {1, 3}, {4, 5} of 8 slots each,
+  // F(2x2) 4 rows of 4, direct modes one row of 16 (every other word in FP16 stride 2)
+  always_comb begin
+    for (int b = 0; b < WIN_BEATS; b++) begin
+      for (int j = 0; j < PORTS; j++) begin
+        if (row_wino4) begin
+          row_need[b][j] = ~row_step_r.idle & (5'(j % 8) < row_words);
+          row_addr[b][j] = row_base_r + row_offset[wino4_row(b, j>=8)] + spad_addr_t'(row_col) +
+              spad_addr_t'(j % 8);
+        end else if (row_wino2) begin
+          row_need[b][j] = ~row_step_r.idle & (b == 0) & (5'(j % 4) < row_words);
+          row_addr[b][j] = row_base_r + row_offset[j/4] + spad_addr_t'(row_col) +
+              spad_addr_t'(j % 4);
+        end else begin
+          row_need[b][j] = ~row_step_r.idle & (b == 0) & (5'(j) < row_words);
+          row_addr[b][j] = row_base_r + spad_addr_t'(row_col) +
+              (row_wide ? spad_addr_t'(2 * j) : spad_addr_t'(j));
+        end
       end
     end
   end
 
-  // Reuse the words the window shares with the previous step of the pass
+  // Reuse the words the window shares with the previous step of the pass. FP16 stride-2
+  // windows skip words, and their tiles never overlap.
   assign row_col_shift = row_col - key_col_r;
-  assign row_continues = key_valid_r & ~row_step_r.idle &
-      (row_step_r.plane_base == key_plane_r) & (row_step_r.row_pitch == key_pitch_r) &
-      (row_step_r.iy == key_iy_r) & (row_col >= key_col_r) &
-      (row_col_shift < col_t'(WORD_SLOTS));
-
-  assign key_need_moved = key_need_r >> row_col_shift;
+  assign row_continues = key_valid_r & ~row_step_r.idle & ~row_wide &
+      (row_step_r.mode == key_mode_r) & (row_step_r.fp16 == key_fp16_r) &
+      (row_step_r.stride2 == key_stride2_r) & (row_step_r.plane_base == key_plane_r) &
+      (row_step_r.row_pitch == key_pitch_r) & (row_step_r.iy == key_iy_r) &
+      (row_col >= key_col_r) & (row_col_shift < col_t'(PORTS));
 
   always_comb begin
-    for (int j = 0; j < WORD_SLOTS; j++) begin
-      row_reuse[j] = row_continues & row_need[j] & key_need_moved[j];
-      if (row_wino && (j % WINO_COLS) + int'(row_col_shift) >= WINO_COLS) begin
-        row_reuse[j] = 1'b0;
+    for (int b = 0; b < WIN_BEATS; b++) begin
+      key_need_moved[b] = key_need_r[b] >> row_col_shift;
+      for (int j = 0; j < PORTS; j++) begin
+        logic [4:0] place;
+        if (row_wino4) begin
+          place = 5'(j % 8);
+        end else if (row_wino2) begin
+          place = 5'(j % 4);
+        end else begin
+          place = 5'(j);
+        end
+        row_reuse[b][j] = row_continues & row_need[b][j] & key_need_moved[b][j] &
+            (place + 5'(row_col_shift) < row_group);
       end
     end
   end
-
 
   // Hold the previous step's key. Drop it at a task end, because the DMA may reload the
   // region before the next task reads it.
@@ -217,6 +294,9 @@ module pnp_itx_fetch
 
   always_ff @(posedge i_clk) begin
     if (row_advance && !row_step_r.idle) begin
+      key_mode_r <= row_step_r.mode;
+      key_fp16_r <= row_step_r.fp16;
+      key_stride2_r <= row_step_r.stride2;
       key_plane_r <= row_step_r.plane_base;
       key_pitch_r <= row_step_r.row_pitch;
       key_iy_r <= row_step_r.iy;
@@ -225,60 +305,113 @@ module pnp_itx_fetch
     end
   end
 
-  // Issue the missing words and hold each request until it is granted
-  assign req_done = req_valid_r & ((req_pend_r & ~i_sp_gnt) == '0);
-  assign row_advance = row_valid_r & (~req_valid_r | req_done);
+  // Select the words of the current and next beat
+  always_comb begin
+    next_fetch = req_fetch_r[1];
+    next_addr = req_table_r[1];
+    beat_reuse = req_reuse_r[0];
+    arrive_words = window_r[0];
+    for (int b = 1; b < WIN_BEATS; b++) begin
+      if (req_beat_r == beat_t'(b)) begin
+        beat_reuse = req_reuse_r[b];
+      end
+      if (req_beat_r + beat_t'(1) == beat_t'(b)) begin
+        next_fetch = req_fetch_r[b];
+        next_addr  = req_table_r[b];
+      end
+      if (arrive_beat == beat_t'(b)) begin
+        arrive_words = window_r[b];
+      end
+    end
+  end
+
+  // Issue each beat's missing words and hold each request until it is granted. The last
+  // beat of an FP16 step waits until FP_STEP_CYCLES have passed since the previous one.
+  assign req_beat_last = (req_beat_r + beat_t'(1) == req_beats_r);
+  assign req_granted = req_valid_r & ((req_pend_r & ~i_sp_gnt) == '0);
+  assign req_paced = ~req_step_r.fp16 | ~req_beat_last | (pace_r == '0);
+  assign beat_done = req_granted & req_paced;
+  assign step_done = beat_done & req_beat_last;
+  assign row_advance = row_valid_r & (~req_valid_r | step_done);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_valid_r <= 1'b0;
-      req_pend_r  <= '0;
+      req_pend_r <= '0;
+      req_beat_r <= '0;
+      req_beats_r <= beat_t'(1);
+      pace_r <= '0;
     end else if (i_clear) begin
       req_valid_r <= 1'b0;
-      req_pend_r  <= '0;
-    end else if (row_advance) begin
-      req_valid_r <= 1'b1;
-      req_pend_r  <= row_need & ~row_reuse;
+      req_pend_r <= '0;
+      req_beat_r <= '0;
+      req_beats_r <= beat_t'(1);
+      pace_r <= '0;
     end else begin
-      if (req_done) begin
-        req_valid_r <= 1'b0;
+      if (row_advance) begin
+        req_valid_r <= 1'b1;
+        req_pend_r  <= row_need[0] & ~row_reuse[0];
+        req_beat_r  <= '0;
+        req_beats_r <= row_beats;
+      end else if (beat_done && !req_beat_last) begin
+        req_pend_r <= next_fetch;
+        req_beat_r <= req_beat_r + beat_t'(1);
+      end else begin
+        if (step_done) begin
+          req_valid_r <= 1'b0;
+        end
+        req_pend_r <= req_pend_r & ~i_sp_gnt;
       end
-      req_pend_r <= req_pend_r & ~i_sp_gnt;
+      if (step_done && req_step_r.fp16) begin
+        pace_r <= PACE_W'(FP_STEP_CYCLES - 1);
+      end else if (pace_r != '0) begin
+        pace_r <= pace_r - PACE_W'(1);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (row_advance) begin
       req_step_r  <= row_step_r;
-      req_addr_r  <= row_addr;
+      req_addr_r  <= row_addr[0];
+      req_table_r <= row_addr;
       req_reuse_r <= row_reuse;
       req_shift_r <= shift_t'(row_col_shift);
+      for (int b = 0; b < WIN_BEATS; b++) begin
+        req_fetch_r[b] <= row_need[b] & ~row_reuse[b];
+      end
+    end else if (beat_done && !req_beat_last) begin
+      req_addr_r <= next_addr;
     end
   end
 
   assign o_sp_valid = req_pend_r;
   assign o_sp_addr  = req_addr_r;
 
-  // Wait out the read latency after the last grant
+  // Wait out the read latency after each beat's last grant
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lat_valid_r <= '0;
     end else if (i_clear) begin
       lat_valid_r <= '0;
     end else begin
-      lat_valid_r <= {lat_valid_r[SPAD_RD_LAT-2:0], req_done};
+      lat_valid_r <= {lat_valid_r[SPAD_RD_LAT-2:0], beat_done};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (req_done) begin
+    if (beat_done) begin
       lat_step_r[0]  <= req_step_r;
-      lat_reuse_r[0] <= req_reuse_r;
+      lat_beat_r[0]  <= req_beat_r;
+      lat_last_r[0]  <= req_beat_last;
+      lat_reuse_r[0] <= beat_reuse;
       lat_shift_r[0] <= req_shift_r;
     end
     for (int s = 1; s < SPAD_RD_LAT; s++) begin
       if (lat_valid_r[s-1]) begin
         lat_step_r[s]  <= lat_step_r[s-1];
+        lat_beat_r[s]  <= lat_beat_r[s-1];
+        lat_last_r[s]  <= lat_last_r[s-1];
         lat_reuse_r[s] <= lat_reuse_r[s-1];
         lat_shift_r[s] <= lat_shift_r[s-1];
       end
@@ -287,26 +420,28 @@ module pnp_itx_fetch
 
   assign arrive_valid = lat_valid_r[SPAD_RD_LAT-1];
   assign arrive_step  = lat_step_r[SPAD_RD_LAT-1];
+  assign arrive_beat  = lat_beat_r[SPAD_RD_LAT-1];
+  assign arrive_last  = lat_last_r[SPAD_RD_LAT-1];
   assign arrive_reuse = lat_reuse_r[SPAD_RD_LAT-1];
   assign arrive_shift = lat_shift_r[SPAD_RD_LAT-1];
 
-  // Keep words that return before the step's last one
+  // Keep words that return before their beat's last one
   always_ff @(posedge i_clk) begin
-    for (int j = 0; j < WORD_SLOTS; j++) begin
+    for (int j = 0; j < PORTS; j++) begin
       if (i_sp_rvalid[j]) begin
         hold_r[j] <= i_sp_rdata[j];
       end
     end
   end
 
-  // Move the previous window left by the column shift
+  // Move the beat's previous words left by the column shift
   always_comb begin
-    shift_stage[0] = window_r;
+    shift_stage[0] = arrive_words;
     for (int level = 0; level < SHIFT_W; level++) begin
-      for (int j = 0; j < WORD_SLOTS; j++) begin
+      for (int j = 0; j < PORTS; j++) begin
         if (!arrive_shift[level]) begin
           shift_stage[level+1][j] = shift_stage[level][j];
-        end else if (j + (1 << level) < WORD_SLOTS) begin
+        end else if (j + (1 << level) < PORTS) begin
           shift_stage[level+1][j] = shift_stage[level][j+(1<<level)];
         end else begin
           shift_stage[level+1][j] = '0;
@@ -318,7 +453,7 @@ module pnp_itx_fetch
   assign shifted = shift_stage[SHIFT_W];
 
   always_comb begin
-    for (int j = 0; j < WORD_SLOTS; j++) begin
+    for (int j = 0; j < PORTS; j++) begin
       if (arrive_reuse[j]) begin
         assembled[j] = shifted[j];
       end else if (i_sp_rvalid[j]) begin
@@ -329,23 +464,25 @@ module pnp_itx_fetch
     end
   end
 
-  // Register the window
+  // Register the window, complete with its last beat
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       win_valid_r <= 1'b0;
     end else if (i_clear) begin
       win_valid_r <= 1'b0;
     end else begin
-      win_valid_r <= arrive_valid;
+      win_valid_r <= arrive_valid & arrive_last;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (arrive_valid) begin
+    if (arrive_valid && arrive_last) begin
       win_step_r <= arrive_step;
     end
-    if (arrive_valid && !arrive_step.idle) begin
-      window_r <= assembled;
+    for (int b = 0; b < WIN_BEATS; b++) begin
+      if (arrive_valid && !arrive_step.idle && arrive_beat == beat_t'(b)) begin
+        window_r[b] <= assembled;
+      end
     end
   end
 
@@ -357,12 +494,18 @@ module pnp_itx_fetch
 
 `ifndef SYNTHESIS
   function automatic logic outside_rows(spad_addr_t plane_base, logic [15:0] row_pitch,
-                                        logic [10:0] iy, logic wino, spad_addr_t addr);
+                                        logic [10:0] iy, logic [2:0] rows, spad_addr_t addr);
     spad_addr_t first;
-    logic [17:0] span;
+    logic [18:0] span;
     first = plane_base + spad_addr_t'(iy * row_pitch);
-    span  = wino ? 18'(row_pitch) * 18'(WINO_ROWS) : 18'(row_pitch);
-    return 18'(spad_addr_t'(addr - first)) >= span;
+    span  = 19'(row_pitch) * 19'(rows);
+    return 19'(spad_addr_t'(addr - first)) >= span;
+  endfunction
+
+  function automatic logic [2:0] rows_of(mode_e mode);
+    if (mode == MODE_WINO4) return 3'd6;
+    if (mode == MODE_WINO2) return 3'd4;
+    return 3'd1;
   endfunction
 
   // Check the step handshake
@@ -382,14 +525,25 @@ module pnp_itx_fetch
   a_fifo_bounds :
   assert property (p_fifo_bounds);
 
-  // Reject FP16 and F(4x4) steps until their windows are built
+  // Take only the modes the window maps, and F(4x4) only in FP16
   property p_supported_step;
     @(posedge i_clk) disable iff (!i_rst_n)
-    fifo_push && !i_step.idle |-> !i_step.fp16 && i_step.mode inside {MODE_DIRECT, MODE_WINO2,
-                                                                        MODE_DW, MODE_CONV1, MODE_MATMUL};
+    fifo_push && !i_step.idle |-> i_step.mode inside {MODE_DIRECT, MODE_WINO2, MODE_WINO4,
+                                                      MODE_DW, MODE_CONV1, MODE_MATMUL} &&
+        (i_step.mode != MODE_WINO4 || i_step.fp16) &&
+        (!i_step.stride2 || !(i_step.mode inside {MODE_WINO2, MODE_WINO4}));
   endproperty
   a_supported_step :
   assert property (p_supported_step);
+
+  // Keep the formats apart in the pipeline
+  property p_format_apart;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    fifo_pop && (row_valid_r || req_valid_r || lat_valid_r != '0 || win_valid_r) |->
+        head.fp16 == format_r;
+  endproperty
+  a_format_apart :
+  assert property (p_format_apart);
 
   property p_clear_when_idle;
     @(posedge i_clk) disable iff (!i_rst_n) i_clear |-> o_idle && !i_step_valid;
@@ -397,7 +551,7 @@ module pnp_itx_fetch
   a_clear_when_idle :
   assert property (p_clear_when_idle);
 
-  for (genvar j = 0; j < WORD_SLOTS; j++) begin : g_lane_checks
+  for (genvar j = 0; j < PORTS; j++) begin : g_lane_checks
     // Hold a request unchanged until it is granted
     property p_request_held;
       @(posedge i_clk) disable iff (!i_rst_n || i_clear)
@@ -408,10 +562,10 @@ module pnp_itx_fetch
     a_request_held :
     assert property (p_request_held);
 
-    // Drop a granted request unless the next step takes the lane
+    // Drop a granted request unless the next beat or step takes the lane
     property p_granted_once;
       @(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_sp_valid[j] && i_sp_gnt[j] && !row_advance |=> !o_sp_valid[j];
+      o_sp_valid[j] && i_sp_gnt[j] && !row_advance && !beat_done |=> !o_sp_valid[j];
     endproperty
     a_granted_once :
     assert property (p_granted_once);
@@ -431,7 +585,9 @@ module pnp_itx_fetch
           req_step_r.plane_base,
           req_step_r.row_pitch,
           req_step_r.iy,
-          req_step_r.mode == MODE_WINO2,
+          rows_of(
+              req_step_r.mode
+          ),
           o_sp_addr[j]
       );
     endproperty

@@ -1,4 +1,4 @@
-// Input transform window select
+// Input transform INT8 window select
 
 module pnp_itx_window
   import pnp_pkg::*;
@@ -25,11 +25,11 @@ module pnp_itx_window
   logic parity;
   pixel_t [GROUPS-1:0][LANES-1:0] pixels;
   elem_t [GROUPS-1:0][LANES-1:0] rows_done;
-  vin_t transformed;
-  vin_t data;
+  elem_t [GROUPS-1:0][LANES-1:0] transformed;
+  elem_t [GROUPS-1:0][LANES-1:0] data;
   logic v_valid_r;
   step_t v_step_r;
-  vin_t v_data_r;
+  elem_t [GROUPS-1:0][LANES-1:0] v_data_r;
 
   assign wino   = (i_step.mode == MODE_WINO2);
   assign parity = i_step.ix[0];
@@ -106,8 +106,25 @@ module pnp_itx_window
     end
   end
 
+  // Sign-extend to array operands
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int i = 0; i < LANES; i++) begin
+        o_v_data[g][i] = opnd_t'(signed'(v_data_r[g][i]));
+      end
+    end
+  end
+
   assign o_v_valid = v_valid_r;
   assign o_v_step  = v_step_r;
-  assign o_v_data  = v_data_r;
+
+`ifndef SYNTHESIS
+  // Take INT8 steps only
+  property p_int8_only;
+    @(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !i_step.fp16 && i_step.mode != MODE_WINO4;
+  endproperty
+  a_int8_only :
+  assert property (p_int8_only);
+`endif
 
 endmodule

@@ -2,6 +2,7 @@ rtl/pnp_pkg.sv
 rtl/pnp_dma_pkg.sv
 rtl/pnp_ktx_pkg.sv
 rtl/pnp_seq_pkg.sv
+rtl/pnp_itx_pkg.sv
 rtl/pnp_fp_pkg.sv
 rtl/pnp_acc_pkg.sv
 rtl/pnp_ram_1p.sv
@@ -38,6 +39,8 @@ rtl/pnp_seq_tiler.sv
 rtl/pnp_seq.sv
 rtl/pnp_itx_fetch.sv
 rtl/pnp_itx_window.sv
+rtl/pnp_itx_lane.sv
+rtl/pnp_itx_fp.sv
 rtl/pnp_itx.sv
 rtl/pnp_ktx_set.sv
 rtl/pnp_ktx_sum.sv

@@ -1,5 +1,8 @@
 rtl/pnp_pkg.sv
+rtl/pnp_itx_pkg.sv
 rtl/pnp_itx_fetch.sv
 rtl/pnp_itx_window.sv
+rtl/pnp_itx_lane.sv
+rtl/pnp_itx_fp.sv
 rtl/pnp_itx.sv
 dv/itx/tb_pnp_itx.sv

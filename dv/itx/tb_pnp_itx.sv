@@ -62,6 +62,14 @@ module tb_pnp_itx;
   bit have_previous;
   step_t previous;
 
+  // FP16 case from the Python generator: steps and their expected V
+  step_t case_steps[$];
+  vin_t case_data[$];
+  bit mix;
+  bit reset_mid;
+  bit rate_check;
+  int rate_slack;
+
   pnp_itx dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
@@ -172,11 +180,18 @@ module tb_pnp_itx;
   // Words of one window row, as word columns
   function automatic void row_columns(step_t s, output int first, output int last);
     int span;
-    if (s.mode == MODE_WINO2) span = 4;
+    if (s.mode == MODE_WINO4) span = 6;
+    else if (s.mode == MODE_WINO2) span = 4;
     else if (s.stride2) span = 31;
     else span = 16;
-    first = int'(s.ix) >> 1;
-    last  = (int'(s.ix) + span - 1) >> 1;
+    first = s.fp16 ? int'(s.ix) : int'(s.ix) >> 1;
+    last  = s.fp16 ? int'(s.ix) + span - 1 : (int'(s.ix) + span - 1) >> 1;
+  endfunction
+
+  function automatic int rows_of(step_t s);
+    if (s.mode == MODE_WINO4) return 6;
+    if (s.mode == MODE_WINO2) return 4;
+    return 1;
   endfunction
 
   // Reads a step needs after the words it shares with an earlier step. The spec bound
@@ -190,12 +205,16 @@ module tb_pnp_itx;
     int rows;
     int words;
     int shared;
-    rows = (s.mode == MODE_WINO2) ? 4 : 1;
+    rows = rows_of(s);
     row_columns(s, first, last);
     words = (last - first + 1) * rows;
+    // FP16 stride-2 windows read every other word, and their tiles never overlap
+    if (s.fp16 && s.stride2) return 16;
     if (same_pass_only && (s.swap || s.ix < previous.ix)) return words;
     if (have_previous && previous.plane_base == s.plane_base && previous.row_pitch == s.row_pitch &&
-        previous.iy == s.iy) begin
+        previous.iy == s.iy && previous.fp16 == s.fp16 && rows_of(
+            previous
+        ) == rows && !(previous.fp16 && previous.stride2)) begin
       row_columns(previous, prev_first, prev_last);
       shared = 0;
       for (int c = first; c <= last; c++) begin
@@ -206,10 +225,10 @@ module tb_pnp_itx;
     return words;
   endfunction
 
-  task automatic note_accepted(step_t s);
+  task automatic note_accepted(step_t s, bit given, vin_t data);
     expect_t entry;
     entry.step = s;
-    entry.data = window_of(s);
+    entry.data = given ? data : window_of(s);
     expected.push_back(entry);
     retire_expected.push_back(s.task_last);
     steps_accepted++;
@@ -293,7 +312,7 @@ module tb_pnp_itx;
   endtask
 
   // Hand one step to the input transform, with random gaps
-  task automatic send_step(step_t s);
+  task automatic send_step(step_t s, bit given = 1'b0, vin_t data = '0);
     while ($urandom_range(
         99, 0
     ) >= valid_pct) begin
@@ -306,7 +325,7 @@ module tb_pnp_itx;
     forever begin
       logic taken;
       taken = step_ready;
-      if (taken) note_accepted(s);
+      if (taken) note_accepted(s, given, data);
       next_cycle();
       if (taken) break;
     end
@@ -589,15 +608,163 @@ module tb_pnp_itx;
     end
   endtask
 
+  // Read a case: scratchpad words, then steps with the expected V of each working step
+  task automatic load_case(string path);
+    string title;
+    int fd;
+    int count;
+    int address;
+    spad_word_t word;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("TEST FAILED: cannot open case %s", path);
+      $finish;
+    end
+    for (int a = 0; a < MEM_WORDS; a++) mem[a] = '0;
+    if ($fgets(title, fd) == 0 || title.substr(0, 0) != "#") begin
+      $display("TEST FAILED: case %s has no title line", path);
+      $finish;
+    end
+    if ($fscanf(fd, " words %d", count) != 1) begin
+      $display("TEST FAILED: case %s has no word count", path);
+      $finish;
+    end
+    for (int n = 0; n < count; n++) begin
+      if ($fscanf(fd, " %d %h", address, word) != 2) begin
+        $display("TEST FAILED: case %s ends inside its words", path);
+        $finish;
+      end
+      mem[address] = word;
+    end
+    if ($fscanf(fd, " steps %d", count) != 1) begin
+      $display("TEST FAILED: case %s has no step count", path);
+      $finish;
+    end
+    for (int n = 0; n < count; n++) begin
+      int field[11];
+      step_t s;
+      vin_t data;
+      if ($fscanf(
+              fd,
+              " %d %d %d %d %d %d %d %d %d %d %d",
+              field[0],
+              field[1],
+              field[2],
+              field[3],
+              field[4],
+              field[5],
+              field[6],
+              field[7],
+              field[8],
+              field[9],
+              field[10]
+          ) != 11) begin
+        $display("TEST FAILED: case %s ends inside step %0d", path, n);
+        $finish;
+      end
+      s = step_t'({4{$urandom}});
+      s.mode = mode_e'(field[0]);
+      s.fp16 = 1'b1;
+      s.stride2 = field[1][0];
+      s.round = 2'(field[2]);
+      s.lane_mask = LANES'(field[3]);
+      s.plane_base = spad_addr_t'(field[4]);
+      s.row_pitch = 16'(field[5]);
+      s.ix = 13'(field[6]);
+      s.iy = 11'(field[7]);
+      s.swap = field[8][0];
+      s.task_last = field[9][0];
+      s.idle = field[10][0];
+      data = '0;
+      if (!s.idle) begin
+        for (int g = 0; g < GROUPS; g++) begin
+          for (int i = 0; i < LANES; i++) begin
+            if ($fscanf(fd, " %h", data[g][i]) != 1) begin
+              $display("TEST FAILED: case %s ends inside the V of step %0d", path, n);
+              $finish;
+            end
+          end
+        end
+      end
+      case_steps.push_back(s);
+      case_data.push_back(data);
+    end
+    $fclose(fd);
+    $display("case %s: %0d steps", path, case_steps.size());
+  endtask
+
+  // Send the case's tasks; with +mix an INT8 task runs before some of them without a pause,
+  // and with +rate each task must keep up with one FP16 step every FP_STEP_CYCLES
+  task automatic run_case();
+    int task_number;
+    int first_cycle;
+    int task_steps;
+    task_number = 0;
+    task_steps  = 0;
+    while (case_steps.size() != 0) begin
+      step_t s;
+      vin_t  data;
+      if (task_steps == 0) begin
+        if (mix && $urandom_range(1, 0) == 0) begin
+          run_task(random_mode(), 1'b0, $urandom_range(20000, 0), $urandom_range(3, 0), 1'b0);
+        end
+        if (rate_check) wait_idle();
+        first_cycle = cycle;
+      end
+      if (reset_mid && task_number == 1 && task_steps == 0) begin
+        // Reset with this task's reads and transforms in flight, then drop the rest of it
+        step_t task_steps_q[$];
+        vin_t  task_data_q [$];
+        do begin
+          task_steps_q.push_back(case_steps.pop_front());
+          task_data_q.push_back(case_data.pop_front());
+        end while (!task_steps_q[$].task_last && case_steps.size() != 0);
+        fork
+          foreach (task_steps_q[n]) send_step(task_steps_q[n], 1'b1, task_data_q[n]);
+          begin
+            repeat ($urandom_range(40, 3)) @(posedge clk);
+          end
+        join_any
+        disable fork;
+        $display("cycle %0d: reset in mid-traffic", cycle);
+        apply_reset();
+        task_number++;
+        continue;
+      end
+      s = case_steps.pop_front();
+      data = case_data.pop_front();
+      send_step(s, 1'b1, data);
+      task_steps++;
+      if (s.task_last) begin
+        if (rate_check) begin
+          wait_idle();
+          $display("rate: task %0d mode %0d stride2 %0d, %0d FP16 steps in %0d cycles",
+                   task_number, s.mode, s.stride2, task_steps, cycle - first_cycle);
+          if (cycle - first_cycle > int'(FP_STEP_CYCLES) * task_steps + rate_slack) begin
+            errors++;
+            $display("rate below one FP16 step every %0d cycles", FP_STEP_CYCLES);
+          end
+        end
+        task_number++;
+        task_steps = 0;
+      end
+    end
+  endtask
+
   initial begin
     string test;
+    string case_path;
     int tasks;
     if (!$value$plusargs("test=%s", test)) test = "random";
     if (!$value$plusargs("tasks=%d", tasks)) tasks = 60;
     if (!$value$plusargs("grant_pct=%d", grant_pct)) grant_pct = 80;
     if (!$value$plusargs("valid_pct=%d", valid_pct)) valid_pct = 85;
     four_state = $test$plusargs("four_state");
-    reads_exact = (test == "rate");
+    mix = $test$plusargs("mix");
+    reset_mid = $test$plusargs("reset_mid");
+    rate_check = $test$plusargs("rate");
+    if (!$value$plusargs("rate_slack=%d", rate_slack)) rate_slack = 16;
+    reads_exact = (test == "rate") || $test$plusargs("rate");
     lanes_n = LANES;
     groups_n = GROUPS;
     wino_n = 4;
@@ -633,6 +800,13 @@ module tb_pnp_itx;
       run_random(tasks);
     end else if (test == "rate") begin
       run_rate();
+    end else if (test == "case") begin
+      if (!$value$plusargs("case=%s", case_path)) begin
+        $display("TEST FAILED: +test=case needs +case=<file>");
+        $finish;
+      end
+      load_case(case_path);
+      run_case();
     end else begin
       $display("TEST FAILED: unknown test %s", test);
       $finish;
