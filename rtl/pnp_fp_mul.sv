@@ -21,16 +21,23 @@ module pnp_fp_mul
   logic a_inf;
   logic b_inf;
   kind_e kind;
+  logic [23:0] a_significand;
+  logic [23:0] b_significand;
   logic [7:0] a_exp;
   logic [7:0] b_exp;
 
-  logic [47:0] s1_product_r;
+  logic [35:0] s1_low_r;
+  logic [35:0] s1_high_r;
   logic signed [9:0] s1_exp_r;
   logic s1_sign_r;
   kind_e s1_kind_r;
 
+  logic [47:0] s2_product_r;
+  logic signed [9:0] s2_exp_r;
+  logic s2_sign_r;
+  kind_e s2_kind_r;
+
   logic [31:0] rounded;
-  logic [31:0] s2_prod_r;
   logic [31:0] s3_prod_r;
 
   // Classify the operands
@@ -48,16 +55,29 @@ module pnp_fp_mul
     end
   end
 
-  // Multiply the significands; the exponents of the products' units add
+  // Multiply by each half of the second significand, and add the exponents
+  assign a_significand = {i_a[30:23] != '0, i_a[22:0]};
+  assign b_significand = {i_b[30:23] != '0, i_b[22:0]};
   assign a_exp = (i_a[30:23] == '0) ? 8'd1 : i_a[30:23];
   assign b_exp = (i_b[30:23] == '0) ? 8'd1 : i_b[30:23];
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      s1_product_r <= {i_a[30:23] != '0, i_a[22:0]} * {i_b[30:23] != '0, i_b[22:0]};
-      s1_exp_r <= 10'(a_exp) + 10'(b_exp) - 10'sd300;
+      s1_low_r  <= a_significand * b_significand[11:0];
+      s1_high_r <= a_significand * b_significand[23:12];
+      s1_exp_r  <= 10'(a_exp) + 10'(b_exp) - 10'sd300;
       s1_sign_r <= i_a[31] ^ i_b[31];
       s1_kind_r <= kind;
+    end
+  end
+
+  // Join the halves
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      s2_product_r <= {s1_high_r, 12'd0} + 48'(s1_low_r);
+      s2_exp_r <= s1_exp_r;
+      s2_sign_r <= s1_sign_r;
+      s2_kind_r <= s1_kind_r;
     end
   end
 
@@ -66,20 +86,19 @@ module pnp_fp_mul
       .W (48),
       .EW(10)
   ) u_norm (
-      .i_sign(s1_sign_r),
-      .i_mag (s1_product_r),
-      .i_exp (s1_exp_r),
+      .i_sign(s2_sign_r),
+      .i_mag (s2_product_r),
+      .i_exp (s2_exp_r),
       .o_fp32(rounded)
   );
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      case (s1_kind_r)
-        KIND_NAN: s2_prod_r <= FP32_QNAN;
-        KIND_INF: s2_prod_r <= {s1_sign_r, 31'h7F800000};
-        default:  s2_prod_r <= rounded;
+      case (s2_kind_r)
+        KIND_NAN: s3_prod_r <= FP32_QNAN;
+        KIND_INF: s3_prod_r <= {s2_sign_r, 31'h7F800000};
+        default:  s3_prod_r <= rounded;
       endcase
-      s3_prod_r <= s2_prod_r;
     end
   end
 

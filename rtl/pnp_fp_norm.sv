@@ -41,7 +41,7 @@ module pnp_fp_norm #(
   logic [30:0] truncated;
   logic [30:0] ones_below;
 
-  // Count leading zeros in a tree; a one below the magnitude caps the count at W
+  // Count leading zeros in a tree. A one below the magnitude caps the count at W.
   assign padded = {i_mag, 1'b1, {(TREE - W - 1) {1'b0}}};
 
   always_comb begin
@@ -97,12 +97,12 @@ module pnp_fp_norm #(
   assign guard = subnormal ? subnormal_field[0] : normal_guard;
   assign sticky = subnormal ? below != '0 : normal_sticky;
 
-  // Round to nearest even; a carry moves into the exponent
+  // Round to nearest even, carrying into the exponent
   assign biased = exp_wide + IW'(W + 126) - IW'(zeros);
   assign round_up = guard && (sticky || significand[0]);
   assign truncated = {subnormal ? 8'd0 : biased[7:0], significand[22:0]};
 
-  // Increment through a prefix tree; the synthesized default ripples
+  // Increment through a prefix tree, because a plain increment is built as a ripple chain
   always_comb begin
     ones_below = {truncated[29:0], 1'b1};
     for (int distance = 1; distance < 31; distance *= 2) begin

@@ -64,7 +64,7 @@ package pnp_fp_pkg;
     field = {mantissa, 26'd0} >> shift;
     kept = field[36:26];
 
-    // Round to nearest even; a carry moves into the exponent
+    // Round to nearest even, carrying into the exponent
     round_up = field[25] && (field[24:0] != '0 || kept[0]);
     magnitude = {(exponent > 8'd112) ? 5'(exponent - 8'd113) : 5'd0, 10'd0} + 15'(kept) + 15'(round_up);
 
