@@ -53,5 +53,7 @@ rtl/pnp_acc_fpx.sv
 rtl/pnp_acc.sv
 rtl/pnp_vpu_lane.sv
 rtl/pnp_vpu_pack.sv
+rtl/pnp_vpu_fp_lane.sv
+rtl/pnp_vpu_pool.sv
 rtl/pnp_vpu.sv
 rtl/pnp_top.sv

@@ -2,6 +2,7 @@
 
 module pnp_vpu
   import pnp_pkg::*;
+  import pnp_fp_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -38,7 +39,7 @@ module pnp_vpu
   localparam int unsigned WORDS = 2;
   localparam int unsigned BQ_DEPTH = 8;
   localparam int unsigned BQ_AW = $clog2(BQ_DEPTH);
-  localparam int unsigned LAT = 14;
+  localparam int unsigned LAT = 15;
   localparam int unsigned OQ_DEPTH = 32;
   localparam int unsigned OQ_AW = $clog2(OQ_DEPTH);
   localparam int unsigned PAR_WORDS = 4;
@@ -58,6 +59,7 @@ module pnp_vpu
     logic quad;
     logic last;
     logic ctx;
+    logic fp16;
     logic res_en;
     spad_addr_t res_offset;
   } bq_t;
@@ -130,6 +132,7 @@ module pnp_vpu
   logic head_quad;
   logic head_last;
   logic head_ctx;
+  logic head_fp16;
   logic [WORDS-1:0] rq_more;
   logic [WORDS-1:0] rq_load;
   bq_t rq_entry[WORDS];
@@ -149,9 +152,22 @@ module pnp_vpu
   logic [OQ_AW:0] credit_r;
   pixels_t lane_q;
   pixels_t lane_res;
+  logic [LANES-1:0][15:0] lane_q16;
+  logic [LANES-1:0][15:0] lane_res16;
+  logic last_fp16_r;
+  logic format_ok;
 
   // Packing and the output queue
   logic pack_valid;
+  logic pack8_valid;
+  oq_t pack8;
+  logic pack16_valid;
+  logic pack16_word_valid;
+  spad_addr_t pack16_addr;
+  spad_word_t pack16_data;
+  logic pack16_last;
+  logic pack16_ctx;
+  logic pack16_busy;
   oq_t [OQ_DEPTH-1:0] oq_r;
   logic [OQ_DEPTH-1:0] oq_load;
   logic [OQ_AW:0] oq_wr_r;
@@ -166,6 +182,11 @@ module pnp_vpu
 
   // Per-stage context fields
   job_t stage_job[LAT+1];
+
+  // Both lane kinds end at stage LAT
+  if (LAT != 3 + 2 * FP_ADD_LAT + 2 * FP_MUL_LAT) begin : g_lat_check
+    $error("FP16 lane stages do not add up to LAT");
+  end
 
   always_comb begin
     for (int k = 0; k <= LAT; k++) begin
@@ -188,9 +209,10 @@ module pnp_vpu
     bq_in.quad = i_drain.quad;
     bq_in.last = i_drain.last;
     bq_in.ctx = i_drain.first ? claim_ctx_r : in_ctx_r;
+    bq_in.fp16 = i_drain.job.fp16;
     bq_in.res_en = i_drain.job.post.res_en;
     bq_in.res_offset = spad_addr_t'(i_drain.y * i_drain.job.res_region.row_pitch)
-        + spad_addr_t'(i_drain.x[X_W-1:1]);
+        + (i_drain.job.fp16 ? spad_addr_t'(i_drain.x) : spad_addr_t'(i_drain.x[X_W-1:1]));
   end
 
   // Write the beat queue as separate registers
@@ -236,7 +258,8 @@ module pnp_vpu
     end else begin
       if (in_accept) begin
         bq_wr_r <= bq_wr_r + 1'b1;
-        bq_have_r[bq_wr_r[BQ_AW-1:0]] <= {WORDS{~bq_in.res_en}};
+        // An FP16 beat reads one residual word
+        bq_have_r[bq_wr_r[BQ_AW-1:0]] <= {~bq_in.res_en | bq_in.fp16, ~bq_in.res_en};
       end
       for (int w = 0; w < WORDS; w++) begin
         if (rd_wait_r[w][1]) begin
@@ -271,6 +294,7 @@ module pnp_vpu
   // Take the weight sums of each accumulator buffer
   assign o_wsum_ready = ~wsum_full_r[i_wsum_buf];
   assign setup_buf = ctx_job_r[setup_ctx_r].buffer;
+  // Every job takes one weight-sum word; an FP16 job ignores its value
   assign take_wsum = ((setup_r == SETUP_READ) | (setup_r == SETUP_WAIT)) & ~wsum_taken_r
       & wsum_full_r[setup_buf];
   assign setup_done = (setup_r == SETUP_WAIT) & wsum_taken_r & (par_got_r == ($clog2(
@@ -415,7 +439,7 @@ module pnp_vpu
       for (int w = 0; w < WORDS; w++) begin
         if (rq_load[w]) begin
           rq_ptr_r[w]   <= rq_ptr_r[w] + 1'b1;
-          rq_valid_r[w] <= rq_entry[w].res_en;
+          rq_valid_r[w] <= rq_entry[w].res_en & ((w == 0) | ~rq_entry[w].fp16);
         end else if (i_spr_gnt[w]) begin
           rq_valid_r[w] <= 1'b0;
         end
@@ -463,16 +487,36 @@ module pnp_vpu
   assign head_quad = bq_r[head_idx].quad;
   assign head_last = bq_r[head_idx].last;
   assign head_ctx = bq_r[head_idx].ctx;
+  assign head_fp16 = bq_r[head_idx].fp16;
   // A beat without residual has both words at once, so it also waits until both
   // request lanes have passed it, or a lagging lane would revisit its slot.
   assign launch = ~bq_empty & (&bq_have_r[head_idx]) & (rq_ptr_r[0] != bq_rd_r)
-      & (rq_ptr_r[1] != bq_rd_r) & ctx_ready_r[head_ctx] & (credit_r != (OQ_AW + 1)'(OQ_DEPTH));
+      & (rq_ptr_r[1] != bq_rd_r) & ctx_ready_r[head_ctx] & (credit_r != (OQ_AW + 1)'(OQ_DEPTH))
+      & format_ok;
+
+  // The FP16 words take longer to pack than the INT8 words. A beat of the other
+  // format waits until the lanes and both packers are empty, so the output
+  // queue keeps the beat order.
+  assign format_ok = (head_fp16 == last_fp16_r) | ((pv_r == '0) & ~pack8_valid & ~pack16_busy);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_fp16_r <= 1'b0;
+    end else if (i_clear) begin
+      last_fp16_r <= 1'b0;
+    end else if (launch) begin
+      last_fp16_r <= head_fp16;
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < DRAIN_PX; p++) begin
       for (int l = 0; l < LANES; l++) begin
         lane_res[p][l] = bq_res_r[bq_rd_r[BQ_AW-1:0]][p/2][64*(p%2)+8*l+:8];
       end
+    end
+    for (int l = 0; l < LANES; l++) begin
+      lane_res16[l] = bq_res_r[bq_rd_r[BQ_AW-1:0]][0][16*l+:16];
     end
   end
 
@@ -533,12 +577,29 @@ module pnp_vpu
     end
   end
 
+  // FP16 lanes: the pixel of data[0], FP32 bits in [31:0]
+  for (genvar l = 0; l < LANES; l++) begin : g_fp_lane
+    pnp_vpu_fp_lane u_fp_lane (
+        .i_clk(i_clk),
+        .i_y(head_data[0][l][31:0]),
+        .i_bias(ctx_bias_r[pctx[0]][l]),
+        .i_res(lane_res16[l]),
+        .i_res_scale(stage_job[0].post.fp_res_scale),
+        .i_scale(ctx_mult_r[pctx[FP_ADD_LAT]][l]),
+        .i_res_en(stage_job[1+FP_ADD_LAT+FP_MUL_LAT].post.res_en),
+        .i_leaky(stage_job[2*FP_ADD_LAT+FP_MUL_LAT].post.fp_leaky),
+        .i_act(stage_job[LAT-2].post.act),
+        .i_keep(stage_job[LAT-1].out_mask[l]),
+        .o_q(lane_q16[l])
+    );
+  end
+
   // Pack pixels into output words, pooling where asked
   pnp_vpu_pack u_pack (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(i_clear),
-      .i_valid(pv_r[LAT]),
+      .i_valid(pv_r[LAT] & ~stage_job[LAT].fp16),
       .i_q(lane_q),
       .i_pair(px_r[LAT][X_W-1:1]),
       .i_row_odd(py_r[LAT][0]),
@@ -549,13 +610,48 @@ module pnp_vpu
       .i_pool(stage_job[LAT].post.pool),
       .i_row_pitch(stage_job[LAT].out_region.row_pitch),
       .i_tile_cols(stage_job[LAT].tile_cols),
-      .o_valid(pack_valid),
-      .o_word_valid(pack.valid),
-      .o_addr(pack.addr),
-      .o_data(pack.data),
-      .o_last(pack.last),
-      .o_ctx(pack.ctx)
+      .o_valid(pack8_valid),
+      .o_word_valid(pack8.valid),
+      .o_addr(pack8.addr),
+      .o_data(pack8.data),
+      .o_last(pack8.last),
+      .o_ctx(pack8.ctx)
   );
+
+  pnp_vpu_pool u_pool (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_clear),
+      .i_valid(pv_r[LAT] & stage_job[LAT].fp16),
+      .i_q(lane_q16),
+      .i_x(px_r[LAT]),
+      .i_row_odd(py_r[LAT][0]),
+      .i_last(plast_r[LAT]),
+      .i_ctx(pctx_r[LAT]),
+      .i_row_addr(prow_r[LAT]),
+      .i_pool(stage_job[LAT].post.pool),
+      .o_valid(pack16_valid),
+      .o_word_valid(pack16_word_valid),
+      .o_addr(pack16_addr),
+      .o_data(pack16_data),
+      .o_last(pack16_last),
+      .o_ctx(pack16_ctx),
+      .o_busy(pack16_busy)
+  );
+
+  // Only one packer holds beats at a time
+  assign pack_valid = pack8_valid | pack16_valid;
+
+  always_comb begin
+    pack = pack8;
+    if (pack16_valid) begin
+      pack.valid = {1'b0, pack16_word_valid};
+      pack.addr  = {spad_addr_t'(0), pack16_addr};
+      pack.data  = {spad_word_t'(0), pack16_data};
+      pack.last  = pack16_last;
+      pack.ctx   = pack16_ctx;
+    end
+  end
 
   // Output queue, one entry per beat, each word on its own write lane
   assign oq_empty = oq_wr_r == oq_rd_r;
@@ -626,7 +722,7 @@ module pnp_vpu
   assign o_job_done = job_done_r;
 
   assign o_idle = bq_empty & (pv_r == '0) & oq_empty & (setup_r == SETUP_IDLE) & ~claimed_r & (rq_valid_r == '0)
-      & (rd_wait_r == '0) & (ctx_busy_r == '0) & ~pack_valid;
+      & (rd_wait_r == '0) & (ctx_busy_r == '0) & ~pack8_valid & ~pack16_busy;
 
 `ifndef SYNTHESIS
   // Upstream beats hold while stalled
@@ -730,18 +826,27 @@ module pnp_vpu
   a_param_return :
   assert property (p_param_return);
 
-  property p_int8_only;
-    @(posedge i_clk) disable iff (!i_rst_n || i_clear) in_claim |-> !i_drain.job.fp16;
-  endproperty
-  a_int8_only :
-  assert property (p_int8_only);
-
   property p_direct_pool_pairs;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    in_claim && !i_drain.quad && i_drain.job.post.pool != POOL_NONE |-> i_drain.job.pool_pairs;
+    in_claim && !i_drain.job.fp16 && !i_drain.quad && i_drain.job.post.pool != POOL_NONE |->
+      i_drain.job.pool_pairs;
   endproperty
   a_direct_pool_pairs :
   assert property (p_direct_pool_pairs);
+
+  // Beats of both formats never meet in the packers
+  property p_one_format;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear) !(pack8_valid && pack16_busy);
+  endproperty
+  a_one_format :
+  assert property (p_one_format);
+
+  property p_fp16_one_word;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    rq_load[1] && rq_entry[1].fp16 |=> !rq_valid_r[1];
+  endproperty
+  a_fp16_one_word :
+  assert property (p_fp16_one_word);
 
   property p_clear_when_idle;
     @(posedge i_clk) disable iff (!i_rst_n) i_clear |-> o_idle && !i_drain_valid;

@@ -71,7 +71,8 @@ module pnp_vpu_lane
   logic signed [31:0] relu;
   logic signed [31:0] leaky;
   logic signed [31:0] y_act_r;
-  logic signed [32:0] out_sum;
+  logic signed [32:0] out_sum_r;
+  logic keep_r;
   logic signed [7:0] q_out_r;
 
   // Shift right by s - 1 (or not at all for s = 0) and clamp to 34 bits.
@@ -191,18 +192,22 @@ module pnp_vpu_lane
     endcase
   end
 
-  // Stage 14: output zero point and saturation
-  assign out_sum = 33'(y_act_r) + 33'(i_zp_out);
-
+  // Stage 14: output zero point
   always_ff @(posedge i_clk) begin
-    if (!i_keep) begin
+    out_sum_r <= 33'(y_act_r) + 33'(i_zp_out);
+    keep_r <= i_keep;
+  end
+
+  // Stage 15: saturation
+  always_ff @(posedge i_clk) begin
+    if (!keep_r) begin
       q_out_r <= '0;
-    end else if (out_sum > 33'sd127) begin
+    end else if (out_sum_r > 33'sd127) begin
       q_out_r <= 8'sd127;
-    end else if (out_sum < -33'sd128) begin
+    end else if (out_sum_r < -33'sd128) begin
       q_out_r <= -8'sd128;
     end else begin
-      q_out_r <= 8'(out_sum);
+      q_out_r <= 8'(out_sum_r);
     end
   end
 

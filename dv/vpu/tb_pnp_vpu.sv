@@ -57,6 +57,15 @@ module tb_pnp_vpu;
   int sat3_low_edge = 0;
   bit full_batches;
   int clear_every;
+  int fp16_pct;
+  int fp16_jobs = 0;
+  int fp16_words = 0;
+  int fp16_class[6] = '{default: 0};
+  int fp16_act[4] = '{default: 0};
+  int fp16_pool[3] = '{default: 0};
+  int fp16_res = 0;
+  int run_seed;
+  string vector_dir;
   int words_written = 0;
   int jobs_done = 0;
   int done_idx = 0;
@@ -301,6 +310,332 @@ module tb_pnp_vpu;
       end
     end
   endfunction
+
+  // FP32 operand of a chosen kind: ordinary, special, tiny or huge
+  function automatic logic [31:0] pick_fp32(int kind);
+    logic sign;
+    sign = 1'($urandom);
+    case (kind)
+      0: return {sign, 8'($urandom_range(112, 142)), 23'($urandom)};
+      1: return $urandom;
+      2: begin
+        case ($urandom_range(
+            9
+        ))
+          0: return {sign, 31'h0};
+          1: return {sign, 31'h7F800000};
+          2: return 32'h7FC00000;
+          3: return {sign, 8'hFF, 23'($urandom_range(1, 32'h7FFFFF))};
+          4: return {sign, 31'h1};
+          5: return {sign, 31'h7F7FFFFF};
+          6: return {sign, 8'd102, 23'h0};
+          7: return {sign, 8'd142, 23'h7FE000};
+          8: return {sign, 8'd142, 23'h7FF000};
+          default: return {sign, 8'd113, 23'($urandom)};
+        endcase
+      end
+      3: return {sign, 8'($urandom_range(0, 12)), 23'($urandom)};
+      4: return {sign, 8'($urandom_range(140, 254)), 23'($urandom)};
+      default: return {sign, 8'($urandom_range(96, 116)), 23'($urandom)};
+    endcase
+  endfunction
+
+  // Mostly ordinary values, with every other kind now and then
+  function automatic logic [31:0] pick_fp32_mixed(int ordinary_pct);
+    if ($urandom_range(99) < ordinary_pct) return pick_fp32(0);
+    return pick_fp32($urandom_range(1, 5));
+  endfunction
+
+  // Values on the edges of the FP16 rounding, activation and sign rules
+  localparam logic [31:0] EDGE_VALUES[24] = '{
+      32'h00000000,
+      32'h80000000,
+      32'h40C00000,
+      32'h40C00001,
+      32'h40BFFFFF,
+      32'h477FE000,
+      32'h477FF000,
+      32'h477FEFFF,
+      32'h33800000,
+      32'h33000000,
+      32'h33000001,
+      32'h33C00000,
+      32'h7FC00000,
+      32'hFFC00001,
+      32'h7F800000,
+      32'hFF800000,
+      32'hBF800000,
+      32'h38800000,
+      32'h387FC000,
+      32'h3F801000,
+      32'h3F803000,
+      32'hC0C00000,
+      32'h00000001,
+      32'h80400000
+  };
+
+  // One FP16 job: the reference runs on the job's pixels and writes the expected words
+  task automatic make_job_fp16(int n);
+    job_t j;
+    tile_t tiles[$];
+    int tile_w;
+    int tile_h;
+    int cols;
+    int rows;
+    int row0;
+    logic pooled;
+    logic direct;
+    logic exact;
+    logic [31:0] bias[LANES];
+    logic [31:0] scale[LANES];
+    int out_plane_base;
+    int res_plane_base;
+    int words;
+    int handle;
+    int status;
+    int pixels;
+    string in_path;
+    string out_path;
+    drain_t beat;
+
+    j = random_bits();
+    j.buffer = 1'(n % 2);
+    j.fp16 = 1'b1;
+    case ($urandom_range(
+        5
+    ))
+      0: j.mode = MODE_DIRECT;
+      1: j.mode = MODE_DW;
+      2: j.mode = MODE_CONV1;
+      3: j.mode = MODE_MATMUL;
+      4: j.mode = MODE_WINO2;
+      default: j.mode = MODE_WINO4;
+    endcase
+    direct = j.mode != MODE_WINO2 && j.mode != MODE_WINO4;
+    case ($urandom_range(
+        3
+    ))
+      0: j.post.pool = POOL_MAX;
+      1: j.post.pool = POOL_AVG;
+      default: j.post.pool = POOL_NONE;
+    endcase
+    pooled = j.post.pool != POOL_NONE;
+    j.pool_pairs = pooled && direct;
+    j.post.act = act_e'($urandom_range(3));
+    j.post.res_en = $urandom_range(1);
+    j.post.fp_leaky = ($urandom_range(3) == 0) ?
+        pick_fp32_mixed(50) : {1'b0, 8'($urandom_range(118, 126)), 23'($urandom)};
+    j.post.fp_res_scale = pick_fp32_mixed(70);
+
+    // An exact job passes edge values through unchanged: zero bias, scale of a power of two
+    exact = $urandom_range(3) == 0;
+    if (exact) begin
+      case ($urandom_range(
+          5
+      ))
+        0: j.post.fp_leaky = 32'h80000000;
+        1: j.post.fp_leaky = 32'hBF000000;
+        2: j.post.fp_leaky = 32'h00000000;
+        default: ;
+      endcase
+      if ($urandom_range(2) == 0) j.post.fp_res_scale = {1'($urandom), 31'h0};
+    end
+    j.out_mask = ($urandom_range(2) == 0) ? 8'($urandom) : 8'hff;
+
+    // Tiles in the tiler's order
+    tiles = {};
+    if (direct) begin
+      tile_w = 16;
+      tile_h = 1;
+      cols   = $urandom_range(1, pooled ? 4 : 8);
+      make_tiles(1'b0, pooled, cols, tiles);
+    end else if (j.mode == MODE_WINO2) begin
+      tile_w = 2;
+      tile_h = 2;
+      cols   = ($urandom_range(5) == 0) ? $urandom_range(65, 80) : $urandom_range(1, 40);
+      make_tiles(1'b1, pooled, cols, tiles);
+    end else begin
+      tile_w = 4;
+      tile_h = 4;
+      cols   = $urandom_range(1, 24);
+      row0   = $urandom_range(0, 3);
+      if (cols <= 16) begin
+        rows = full_batches ? 16 / cols : $urandom_range(1, 16 / cols);
+        for (int r = 0; r < rows; r++) begin
+          for (int c = 0; c < cols; c++) tiles.push_back('{4 * c, 4 * (row0 + r)});
+        end
+      end else begin
+        for (
+            int c = 16 * $urandom_range(0, 1);
+            c < cols && c < 16 * ($urandom_range(0, 1) + 1) + 16;
+            c++
+        ) begin
+          if (tiles.size() < 16) tiles.push_back('{4 * c, 4 * row0});
+        end
+      end
+    end
+    j.tile_cols = 11'(cols);
+    j.tiles = 7'(tiles.size());
+
+    // Regions: each job writes its own 4,096-word slot
+    j.out_region.base = spad_addr_t'((n % 16) * SLOT_WORDS + $urandom_range(0, 255));
+    j.out_region.row_pitch = 16'(tile_w * cols / (pooled ? 2 : 1)) + 16'($urandom_range(0, 7));
+    j.out_region.plane_pitch = 16'($urandom_range(0, 512));
+    j.out_plane = 11'($urandom_range(0, 3));
+    j.res_region.base = spad_addr_t'($urandom);
+    j.res_region.row_pitch = 16'($urandom);
+    j.res_region.plane_pitch = 16'($urandom);
+    j.res_plane = 11'($urandom);
+    j.par_half = 1'(n % 2);
+    j.par_word = 7'(4 * ((n / 2) % 32));
+    out_plane_base = int'(j.out_region.base) + int'(j.out_plane) * int'(j.out_region.plane_pitch);
+    res_plane_base = int'(j.res_region.base) + int'(j.res_plane) * int'(j.res_region.plane_pitch);
+
+    // Per-channel bias and scale in the parameter records
+    for (int o = 0; o < LANES; o++) begin
+      bias[o] = pick_fp32_mixed(85);
+      scale[o] = ($urandom_range(4) == 0) ?
+          pick_fp32_mixed(40) : {1'b0, 8'($urandom_range(120, 132)), 23'($urandom)};
+      if (exact) begin
+        bias[o] = {1'($urandom), 31'h0};
+        case ($urandom_range(
+            7
+        ))
+          0: scale[o] = 32'hBF800000;
+          1: scale[o] = {1'($urandom), 31'h0};
+          default: scale[o] = 32'h3F800000;
+        endcase
+      end
+      pbuf[{j.par_half, j.par_word+7'(o/2)}][128*(o%2)+:128] = {64'h0, scale[o], bias[o]};
+    end
+
+    // The weight-sum word of an FP16 job carries no meaning; send noise
+    wsum_q.push_back({
+                     j.buffer,
+                     (WSUM_W * LANES)'({
+                       $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+                     })
+                     });
+
+    // Beats in the FP16 drain order, written out for the reference
+    in_path  = $sformatf("%s/pnp_vpu_fp16_%0d_%0d.in", vector_dir, run_seed, n);
+    out_path = $sformatf("%s/pnp_vpu_fp16_%0d_%0d.out", vector_dir, run_seed, n);
+    handle   = $fopen(in_path, "w");
+    if (handle == 0) $fatal(1, "cannot write %s", in_path);
+    $fdisplay(handle, "%0d %0d %0d %08x %08x %02x", int'(j.post.act), int'(j.post.pool),
+              int'(j.post.res_en), j.post.fp_leaky, j.post.fp_res_scale, j.out_mask);
+    $fdisplay(handle, "%08x %08x %08x %08x %08x %08x %08x %08x", bias[0], bias[1], bias[2],
+              bias[3], bias[4], bias[5], bias[6], bias[7]);
+    $fdisplay(handle, "%08x %08x %08x %08x %08x %08x %08x %08x", scale[0], scale[1], scale[2],
+              scale[3], scale[4], scale[5], scale[6], scale[7]);
+    pixels = tile_w * tile_h;
+    foreach (tiles[t]) begin
+      for (int k = 0; k < pixels; k++) begin
+        int px;
+        int py;
+        spad_word_t rw;
+        string line;
+        if (direct) begin
+          px = tiles[t].x + k;
+          py = tiles[t].y;
+        end else if (j.mode == MODE_WINO2) begin
+          px = tiles[t].x + k % 2;
+          py = tiles[t].y + k / 2;
+        end else begin
+          px = tiles[t].x + 2 * ((k / 4) % 2) + k % 2;
+          py = tiles[t].y + 2 * (k / 8) + (k / 2) % 2;
+        end
+        beat = '0;
+        for (int p = 0; p < DRAIN_PX; p++) begin
+          for (int l = 0; l < LANES; l++) beat.data[p][l] = acc_t'({$urandom, $urandom});
+        end
+        beat.job = j;
+        beat.quad = !direct;
+        beat.x = 13'(px);
+        beat.y = 11'(py);
+        beat.first = t == 0 && k == 0;
+        beat.last = t == tiles.size() - 1 && k == pixels - 1;
+        rw = res_word(spad_addr_t'(res_plane_base + py * int'(j.res_region.row_pitch) + px));
+        line = $sformatf("%0d %0d", px, py);
+        for (int l = 0; l < LANES; l++) begin
+          logic [31:0] y;
+          y = ($urandom_range(9) == 0) ? pick_fp32($urandom_range(1, 5)) :
+              pick_fp32(($urandom_range(3) == 0) ? 5 : 0);
+          if (exact && $urandom_range(1) == 0) begin
+            y = EDGE_VALUES[$urandom_range(23)] ^ {1'($urandom), 31'h0};
+          end
+          if (!exact && $urandom_range(19) == 0) y = bias[l] ^ 32'h80000000;
+          beat.data[0][l][31:0] = y;
+          line = {line, $sformatf(" %08x", y)};
+        end
+        for (int l = 0; l < LANES; l++) line = {line, $sformatf(" %04x", rw[16*l+:16])};
+        $fdisplay(handle, "%s", line);
+        beat_q.push_back(beat);
+      end
+    end
+    $fclose(handle);
+
+    // Expected words from the reference
+    status = $system($sformatf("python3 dv/vpu/fp16_post.py %s %s", in_path, out_path));
+    if (status != 0) $fatal(1, "FP16 reference exited with %0d", status);
+    handle = $fopen(out_path, "r");
+    if (handle == 0) $fatal(1, "cannot read %s", out_path);
+    words = 0;
+    while (!$feof(
+        handle
+    )) begin
+      int ox;
+      int oy;
+      logic [15:0] h[LANES];
+      int key;
+      status = $fscanf(
+          handle,
+          "%d %d %h %h %h %h %h %h %h %h\n",
+          ox,
+          oy,
+          h[0],
+          h[1],
+          h[2],
+          h[3],
+          h[4],
+          h[5],
+          h[6],
+          h[7]
+      );
+      if (status != 10) break;
+      key = (out_plane_base + oy * int'(j.out_region.row_pitch) + ox) % 65536;
+
+      // Count the expected lanes by kind: NaN, infinity, -0, +0 in a kept lane, subnormal, overflow edge
+      for (int l = 0; l < LANES; l++) begin
+        if (h[l] == 16'h7E00) fp16_class[0]++;
+        else if (h[l][14:0] == 15'h7C00) fp16_class[1]++;
+        else if (h[l] == 16'h8000) fp16_class[2]++;
+        else if (h[l] == 16'h0000 && j.out_mask[l]) fp16_class[3]++;
+        else if (h[l][14:10] == 5'd0) fp16_class[4]++;
+        else if (h[l][14:0] == 15'h7BFF) fp16_class[5]++;
+      end
+      expect_word[key] = {h[7], h[6], h[5], h[4], h[3], h[2], h[1], h[0]};
+      expect_job[key]  = n;
+      written.delete(key);
+      words++;
+    end
+    $fclose(handle);
+    if (!$test$plusargs("keep_vectors"))
+      void'($system($sformatf("rm -f %s %s", in_path, out_path)));
+    if (words != tiles.size() * pixels / (pooled ? 4 : 1)) begin
+      $display("TEST FAILED: reference gave %0d words for job %0d", words, n);
+      errors++;
+    end
+    words_per_job[n] = words;
+    jobs_made = n + 1;
+    written_per_job[n] = 0;
+    fp16_jobs++;
+    fp16_words += words;
+    fp16_act[int'(j.post.act)]++;
+    fp16_pool[int'(j.post.pool)]++;
+    fp16_res += int'(j.post.res_en);
+    done_q.push_back(j);
+  endtask
 
   // One job: parameters, weight sums, beats and the words it must write
   task automatic make_job(int n);
@@ -695,6 +1030,9 @@ module tb_pnp_vpu;
     if (!$value$plusargs("sat3=%d", sat3_pct)) sat3_pct = 0;
     full_batches = $test$plusargs("full_batches");
     if (!$value$plusargs("clear_every=%d", clear_every)) clear_every = 0;
+    if (!$value$plusargs("fp16=%d", fp16_pct)) fp16_pct = 0;
+    if (!$value$plusargs("vector_dir=%s", vector_dir)) vector_dir = "/tmp";
+    run_seed = int'($urandom() & 32'h7FFFFFFF);
     $display(
         "post-processing test: %0d jobs, gaps %0d%%, write grants %0d%%, read grants %0d%%, extreme %0d%%",
         jobs, gap_pct, wgnt_pct, rgnt_pct, extreme_pct);
@@ -719,7 +1057,8 @@ module tb_pnp_vpu;
 
       // Keep at most a few jobs ahead of the unit
       while (done_q.size() > 2) @(posedge clk);
-      make_job(n);
+      if ($urandom_range(99) < fp16_pct) make_job_fp16(n);
+      else make_job(n);
     end
     while (done_q.size() > 0 || beat_q.size() > 0) @(posedge clk);
     repeat (20) @(posedge clk);
@@ -733,6 +1072,38 @@ module tb_pnp_vpu;
       errors++;
     end
     $display("%0d jobs, %0d words checked, %0d errors", jobs_done, words_written, errors);
+    $display("FP16 jobs: %0d made, %0d words expected", fp16_jobs, fp16_words);
+    $display(
+        "  activations none, ReLU, ReLU6, leaky: %0d %0d %0d %0d; pooling none, max, average: %0d %0d %0d; with residual: %0d",
+        fp16_act[0], fp16_act[1], fp16_act[2], fp16_act[3], fp16_pool[0], fp16_pool[1],
+        fp16_pool[2], fp16_res);
+    $display(
+        "  expected lanes: NaN %0d, infinity %0d, -0 %0d, +0 %0d, subnormal %0d, largest finite %0d",
+        fp16_class[0], fp16_class[1], fp16_class[2], fp16_class[3], fp16_class[4], fp16_class[5]);
+    if (fp16_pct > 0 && fp16_jobs == 0) begin
+      $display("TEST FAILED: the run made no FP16 job");
+      errors++;
+    end
+    if ($test$plusargs("fp16_kinds")) begin
+      foreach (fp16_class[k]) begin
+        if (fp16_class[k] == 0) begin
+          $display("TEST FAILED: no expected lane of kind %0d", k);
+          errors++;
+        end
+      end
+      foreach (fp16_act[k]) begin
+        if (fp16_act[k] == 0) begin
+          $display("TEST FAILED: no FP16 job with activation %0d", k);
+          errors++;
+        end
+      end
+      foreach (fp16_pool[k]) begin
+        if (fp16_pool[k] == 0) begin
+          $display("TEST FAILED: no FP16 job with pooling %0d", k);
+          errors++;
+        end
+      end
+    end
     $display("beats accepted in %0d of %0d offered cycles", accepted_beats, offered_cycles);
     $display("step-3 clamps: %0d high, %0d low", sat3_high, sat3_low);
     $display("  bytes that differ without the clamp: %0d high, %0d low", sat3_high_seen,
