@@ -21,8 +21,13 @@ module pnp_mac
     output logic o_idle
 );
 
+  // FP16 stages: cells, recombination and alignment, signed sum, rounding
+  localparam int unsigned FP_STAGES = 4;
+  localparam logic [1:0] LAST_PHASE = 2'(FP_STEP_CYCLES - 1);
+
   logic enter_work;
   logic enter_swap;
+  logic enter_fp;
   logic [GROUPS-1:0] wset_write;
   logic mul_valid_r;
   step_t mul_step_r;
@@ -33,12 +38,23 @@ module pnp_mac
   logic swapped_r;
   logic mul_work;
   logic tree_work;
+  logic [FP_STAGES-1:0] fp_valid_r;
+  logic [FP_STAGES-1:0] fp_work_r;
+  logic [FP_STAGES-1:0][1:0] fp_phase_r;
+  logic [FP_STAGES-1:0] fp_last;
 
   // Decode the entering step
   assign enter_work = i_v_valid & ~i_v_step.idle;
   assign enter_swap = enter_work & i_v_step.swap;
+  assign enter_fp   = i_v_valid & i_v_step.fp16;
   assign mul_work   = mul_valid_r & ~mul_step_r.idle;
   assign tree_work  = tree_valid_r & ~tree_step_r.idle;
+
+  always_comb begin
+    for (int s = 0; s < FP_STAGES; s++) begin
+      fp_last[s] = fp_valid_r[s] && fp_phase_r[s] == LAST_PHASE;
+    end
+  end
 
   // Select the shadow sets to fill
   always_comb begin
@@ -60,10 +76,35 @@ module pnp_mac
       out_valid_r <= 1'b0;
       swapped_r <= 1'b0;
     end else begin
-      mul_valid_r <= i_v_valid;
+      mul_valid_r <= i_v_valid & ~i_v_step.fp16;
       tree_valid_r <= mul_valid_r;
-      out_valid_r <= tree_valid_r;
+      out_valid_r <= tree_valid_r | fp_last[FP_STAGES-1];
       swapped_r <= enter_swap;
+    end
+  end
+
+  // Step an FP16 step through its four cycles, channels 2k and 2k+1 in cycle k
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      fp_valid_r <= '0;
+      fp_work_r  <= '0;
+      fp_phase_r <= '0;
+    end else begin
+      if (enter_fp) begin
+        fp_valid_r[0] <= 1'b1;
+        fp_work_r[0]  <= ~i_v_step.idle;
+        fp_phase_r[0] <= 2'd0;
+      end else if (fp_valid_r[0] && !fp_last[0]) begin
+        fp_phase_r[0] <= fp_phase_r[0] + 2'd1;
+      end else begin
+        fp_valid_r[0] <= 1'b0;
+        fp_work_r[0]  <= 1'b0;
+      end
+      for (int s = 1; s < FP_STAGES; s++) begin
+        fp_valid_r[s] <= fp_valid_r[s-1];
+        fp_work_r[s]  <= fp_work_r[s-1];
+        fp_phase_r[s] <= fp_phase_r[s-1];
+      end
     end
   end
 
@@ -72,10 +113,10 @@ module pnp_mac
     if (i_v_valid) begin
       mul_step_r <= i_v_step;
     end
-    if (mul_valid_r) begin
+    if (mul_valid_r || fp_last[0]) begin
       tree_step_r <= mul_step_r;
     end
-    if (tree_valid_r) begin
+    if (tree_valid_r || fp_last[FP_STAGES-1]) begin
       out_step_r <= tree_step_r;
     end
   end
@@ -92,6 +133,13 @@ module pnp_mac
         .i_wset_data(i_wset_data),
         .i_mul_en(mul_work),
         .i_sum_en(tree_work),
+        .i_fp16(i_v_step.fp16),
+        .i_diagonal(i_v_step.mode == MODE_DW),
+        .i_fp_mul_en(fp_work_r[0]),
+        .i_fp_align_en(fp_work_r[1]),
+        .i_fp_sum_en(fp_work_r[2]),
+        .i_fp_round_en(fp_work_r[3]),
+        .i_fp_round_phase(fp_phase_r[3]),
         .o_psum(o_p_data[g])
     );
   end
@@ -99,27 +147,53 @@ module pnp_mac
   assign o_swapped = swapped_r;
   assign o_p_valid = out_valid_r;
   assign o_p_step = out_step_r;
-  assign o_busy = mul_work;
-  assign o_idle = ~mul_valid_r & ~tree_valid_r & ~out_valid_r;
+  assign o_busy = mul_work | fp_work_r[0];
+  assign o_idle = ~mul_valid_r & ~tree_valid_r & ~out_valid_r & ~|fp_valid_r;
 
 `ifndef SYNTHESIS
-  // Check the fixed latency and the unchanged step
+  // Check the fixed latency of each format and the unchanged step
   property p_fixed_latency;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    i_v_valid |-> ##MAC_LAT o_p_valid && o_p_step == $past(
+    i_v_valid && !i_v_step.fp16 |-> ##MAC_LAT o_p_valid && o_p_step == $past(
         i_v_step, MAC_LAT
     );
   endproperty
   a_fixed_latency :
   assert property (p_fixed_latency);
 
+  property p_fixed_latency_fp;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_v_valid && i_v_step.fp16 |-> ##MAC_LAT_FP o_p_valid && o_p_step == $past(
+        i_v_step, MAC_LAT_FP
+    );
+  endproperty
+  a_fixed_latency_fp :
+  assert property (p_fixed_latency_fp);
+
   property p_no_stray_sums;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear) o_p_valid |-> $past(
-        i_v_valid, MAC_LAT
+        i_v_valid && !i_v_step.fp16, MAC_LAT
+    ) || $past(
+        i_v_valid && i_v_step.fp16, MAC_LAT_FP
     );
   endproperty
   a_no_stray_sums :
   assert property (p_no_stray_sums);
+
+  // An FP16 step holds the cells for FP_STEP_CYCLES cycles
+  property p_fp_step_spacing;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear) i_v_valid |-> !fp_valid_r[0] || fp_last[0];
+  endproperty
+  a_fp_step_spacing :
+  assert property (p_fp_step_spacing);
+
+  // A step of the other format enters only after the array has emptied
+  property p_one_format;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_v_valid |-> (i_v_step.fp16 ? !mul_valid_r && !tree_valid_r : fp_valid_r == '0);
+  endproperty
+  a_one_format :
+  assert property (p_one_format);
 
   // Forbid a shadow write in the cycle of a swap
   property p_no_fill_at_swap;
@@ -133,13 +207,6 @@ module pnp_mac
   endproperty
   a_idle_without_swap :
   assert property (p_idle_without_swap);
-
-  // Reject FP16 steps until the FP16 lanes are built
-  property p_int8_only;
-    @(posedge i_clk) disable iff (!i_rst_n) enter_work |-> !i_v_step.fp16;
-  endproperty
-  a_int8_only :
-  assert property (p_int8_only);
 
   property p_clear_when_idle;
     @(posedge i_clk) disable iff (!i_rst_n) i_clear |-> o_idle && !i_v_valid;

@@ -5,15 +5,25 @@ module pnp_mac_cell
 (
     input logic i_clk,
     input logic i_en,
-    input wreg_t i_weight,
-    input elem_t i_data,
-    output logic signed [ELEM_W+WREG_W-1:0] o_product
+    input logic i_unsigned,
+    input logic [WREG_W-1:0] i_weight,
+    input logic [ELEM_W-1:0] i_data,
+    output logic [ELEM_W+WREG_W-1:0] o_product
 );
+
+  logic signed [WREG_W:0] weight;
+  logic signed [ELEM_W:0] data;
+  logic signed [ELEM_W+WREG_W-1:0] product;
+
+  // Extend by sign in INT8 and by zero for significand pieces
+  assign weight = {~i_unsigned & i_weight[WREG_W-1], i_weight};
+  assign data = {~i_unsigned & i_data[ELEM_W-1], i_data};
+  assign product = (ELEM_W + WREG_W)'(weight * data);
 
   // Register the product at the end of the first multiplier stage
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      o_product <= i_weight * i_data;
+      o_product <= product;
     end
   end
 

@@ -60,7 +60,7 @@ package pnp_pkg;
 
   // Fixed latency from a step leaving the input transform to its sums leaving the array
   localparam int unsigned MAC_LAT = 3;
-  localparam int unsigned MAC_LAT_FP = 9;
+  localparam int unsigned MAC_LAT_FP = 8;
 
   // An FP16 step occupies the array for this many cycles
   localparam int unsigned FP_STEP_CYCLES = 4;

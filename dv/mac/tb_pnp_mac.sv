@@ -42,8 +42,11 @@ module tb_pnp_mac;
   int checked;
   int swaps_seen;
   int busy_cycles;
-  int work_steps;
+  int busy_expected;
+  int busy_due[$];
   string gap_step;
+  string vector_dir;
+  int extra_gap_pct;
   step_t last_step;
   vin_t last_data;
   expect_t expected[$];
@@ -87,13 +90,22 @@ module tb_pnp_mac;
     $finish;
   end
 
-  function automatic psum_t reference_sum(wset_t weights, elem_t [LANES-1:0] data, int o);
+  function automatic psum_t reference_sum(wset_t weights, opnd_t [LANES-1:0] data, int o);
     longint sum;
     sum = 0;
     for (int i = 0; i < lanes_n; i++) begin
-      sum += longint'(weights[o][i]) * longint'(data[i]);
+      sum += longint'(wreg_t'(weights[o][i][WREG_W-1:0])) * longint'(elem_t'(data[i][ELEM_W-1:0]));
     end
     return psum_t'(sum);
+  endfunction
+
+  // Sign-extend INT8-mode operands to the array's operand width
+  function automatic opnd_t extend_elem(elem_t value);
+    return opnd_t'(32'(value));
+  endfunction
+
+  function automatic opnd_t extend_weight(wreg_t value);
+    return opnd_t'(32'(value));
   endfunction
 
   function automatic elem_t random_elem();
@@ -147,8 +159,21 @@ module tb_pnp_mac;
     @(posedge clk);
     #1;
     cycle++;
-    busy_cycles += busy;
     check_outputs();
+    check_busy();
+  endtask
+
+  // Expect o_busy in every cycle of a working step: one in INT8, four in FP16
+  task automatic check_busy();
+    bit due;
+    due = busy_due.size() != 0 && busy_due[0] == cycle;
+    if (due) void'(busy_due.pop_front());
+    busy_cycles += busy;
+    busy_expected += due;
+    if (busy !== due) begin
+      errors++;
+      if (errors < 20) $display("cycle %0d: o_busy %0b, expected %0b", cycle, busy, due);
+    end
   endtask
 
   task automatic check_outputs();
@@ -196,7 +221,7 @@ module tb_pnp_mac;
           if (p_data[g][o] !== head.data[g][o]) begin
             errors++;
             if (errors < 20) begin
-              $display("cycle %0d: group %0d lane %0d got %0d expected %0d", cycle, g, o,
+              $display("cycle %0d: group %0d lane %0d got %08h expected %08h", cycle, g, o,
                        p_data[g][o], head.data[g][o]);
             end
           end
@@ -241,7 +266,7 @@ module tb_pnp_mac;
         end
       end
       expected.push_back(entry);
-      if (!v_step.idle) work_steps++;
+      if (!v_step.idle) busy_due.push_back(cycle + 1);
     end
     if (wset_valid) begin
       for (int g = 0; g < groups_n; g++) begin
@@ -251,7 +276,7 @@ module tb_pnp_mac;
   endtask
 
   task automatic drain();
-    for (int n = 0; n < MAC_LAT + 2; n++) begin
+    for (int n = 0; n < MAC_LAT_FP + 2; n++) begin
       quiet_inputs();
       next_cycle();
     end
@@ -262,6 +287,7 @@ module tb_pnp_mac;
     quiet_inputs();
     expected.delete();
     swap_due.delete();
+    busy_due.delete();
     repeat (3) next_cycle();
     rst_n = 1'b1;
   endtask
@@ -272,7 +298,7 @@ module tb_pnp_mac;
     wset_valid = 1'b1;
     wset_all   = 1'b1;
     for (int o = 0; o < lanes_n; o++) begin
-      for (int i = 0; i < lanes_n; i++) wset_data[o][i] = random_weight();
+      for (int i = 0; i < lanes_n; i++) wset_data[o][i] = extend_weight(random_weight());
     end
     model_step();
     next_cycle();
@@ -294,7 +320,7 @@ module tb_pnp_mac;
         v_step.swap = !v_step.idle && ($urandom_range(99, 0) < 12 || !filled);
         filled = 1'b1;
         for (int g = 0; g < groups_n; g++) begin
-          for (int i = 0; i < lanes_n; i++) v_data[g][i] = random_elem();
+          for (int i = 0; i < lanes_n; i++) v_data[g][i] = extend_elem(random_elem());
         end
         sent++;
       end
@@ -302,7 +328,7 @@ module tb_pnp_mac;
         wset_valid = 1'b1;
         wset_all   = ($urandom_range(3, 0) == 0);
         for (int o = 0; o < lanes_n; o++) begin
-          for (int i = 0; i < lanes_n; i++) wset_data[o][i] = random_weight();
+          for (int i = 0; i < lanes_n; i++) wset_data[o][i] = extend_weight(random_weight());
         end
       end
       model_step();
@@ -330,7 +356,7 @@ module tb_pnp_mac;
         v_step.idle = 1'b0;
         v_step.swap = 1'b1;
         for (int g = 0; g < groups_n; g++) begin
-          for (int i = 0; i < lanes_n; i++) v_data[g][i] = random_elem();
+          for (int i = 0; i < lanes_n; i++) v_data[g][i] = extend_elem(random_elem());
         end
         model_step();
         next_cycle();
@@ -423,9 +449,9 @@ module tb_pnp_mac;
         for (int o = 0; o < lanes_n; o++) begin
           for (int i = 0; i < lanes_n; i++) begin
             if (winograd) begin
-              wset_data[o][i] = winograd_weight(b, o, i, written / 4, written % 4);
+              wset_data[o][i] = extend_weight(winograd_weight(b, o, i, written / 4, written % 4));
             end else begin
-              wset_data[o][i] = wreg_t'(kernel[b][o][i][tap/3][tap%3]);
+              wset_data[o][i] = extend_weight(wreg_t'(kernel[b][o][i][tap/3][tap%3]));
             end
           end
         end
@@ -441,9 +467,9 @@ module tb_pnp_mac;
         for (int g = 0; g < groups_n; g++) begin
           for (int i = 0; i < lanes_n; i++) begin
             if (winograd) begin
-              v_data[g][i] = winograd_input(b, issued, i, g / 4, g % 4);
+              v_data[g][i] = extend_elem(winograd_input(b, issued, i, g / 4, g % 4));
             end else begin
-              v_data[g][i] = elem_t'(image[b][tap/3][16*issued+g+tap%3][i]);
+              v_data[g][i] = extend_elem(elem_t'(image[b][tap/3][16*issued+g+tap%3][i]));
             end
           end
         end
@@ -535,6 +561,160 @@ module tb_pnp_mac;
     end
   endtask
 
+
+  // Drive the records of a vector file from the Python reference: weight
+  // writes, steps with their expected sums, clears and resets. FP16 steps keep
+  // FP_STEP_CYCLES apart, and a step of the other format waits until the
+  // array has emptied, exactly as long as the old format's latency.
+  task automatic run_vectors(string name, int steps);
+    string path;
+    string command;
+    string tag;
+    int seed;
+    int fd;
+    int code;
+    int next_entry;
+    int last_entry;
+    bit last_fp16;
+    bit any_step;
+    logic [31:0] word;
+    seed = int'($urandom_range(1000000, 1));
+    path = $sformatf("%s/%s_%0d.txt", vector_dir, name, seed);
+    command = $sformatf(
+        "python3 dv/mac/fp_vectors.py --test %s --seed %0d --steps %0d --out %s",
+        name,
+        seed,
+        steps,
+        path
+    );
+    $display("running %s", command);
+    code = $system(command);
+    if (code != 0) begin
+      $display("TEST FAILED: the vector generator exited with %0d", code);
+      $finish;
+    end
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("TEST FAILED: cannot open %s", path);
+      $finish;
+    end
+    next_entry = cycle;
+    last_entry = cycle;
+    last_fp16  = 1'b0;
+    any_step   = 1'b0;
+    forever begin
+      code = $fscanf(fd, " %s", tag);
+      if (code != 1) begin
+        errors++;
+        $display("%s ends without its end record", path);
+        break;
+      end
+      if (tag == "E") break;
+      if (tag == "W" || tag == "A") begin
+        int group;
+        group = 0;
+        if (tag == "W") code = $fscanf(fd, " %h", group);
+        quiet_inputs();
+        wset_valid = 1'b1;
+        wset_all   = tag == "A";
+        wset_group = 4'(group);
+        for (int o = 0; o < lanes_n; o++) begin
+          for (int i = 0; i < lanes_n; i++) begin
+            code = $fscanf(fd, " %h", word);
+            wset_data[o][i] = word;
+          end
+        end
+        next_cycle();
+      end else if (tag == "S") begin
+        int fp16;
+        int swap;
+        int idle;
+        int depthwise;
+        int earliest;
+        vin_t data;
+        expect_t entry;
+        code = $fscanf(fd, " %d %d %d %d", fp16, swap, idle, depthwise);
+        for (int g = 0; g < groups_n; g++) begin
+          for (int i = 0; i < lanes_n; i++) begin
+            code = $fscanf(fd, " %h", word);
+            data[g][i] = word;
+          end
+        end
+        for (int g = 0; g < groups_n; g++) begin
+          for (int o = 0; o < lanes_n; o++) begin
+            code = $fscanf(fd, " %h", word);
+            entry.data[g][o] = word;
+          end
+        end
+        if (code != 1) begin
+          errors++;
+          $display("%s: short step record", path);
+          break;
+        end
+
+        // Wait for the step spacing and, at a change of format, for the array to empty
+        earliest = next_entry;
+        if (any_step && (fp16 != 0) != last_fp16) begin
+          earliest = last_entry + (last_fp16 ? MAC_LAT_FP : MAC_LAT);
+          if (earliest < next_entry) earliest = next_entry;
+        end
+        while (cycle < earliest) begin
+          quiet_inputs();
+          next_cycle();
+        end
+
+        quiet_inputs();
+        v_valid = 1'b1;
+        v_step = random_step();
+        v_step.fp16 = fp16 != 0;
+        v_step.swap = swap != 0;
+        v_step.idle = idle != 0;
+        if (depthwise != 0) v_step.mode = MODE_DW;
+        else if (v_step.mode == MODE_DW) v_step.mode = MODE_WINO2;
+        v_data = data;
+        entry.due = cycle + (fp16 != 0 ? MAC_LAT_FP : MAC_LAT);
+        entry.step = v_step;
+        expected.push_back(entry);
+        if (swap != 0) swap_due.push_back(cycle + 1);
+        if (idle == 0) begin
+          for (int k = 1; k <= (fp16 != 0 ? FP_STEP_CYCLES : 1); k++) busy_due.push_back(cycle + k);
+        end
+        last_step  = v_step;
+        last_data  = v_data;
+        last_entry = cycle;
+        last_fp16  = fp16 != 0;
+        any_step   = 1'b1;
+        next_entry = cycle + (fp16 != 0 ? FP_STEP_CYCLES : 1);
+        if ($urandom_range(99, 0) < extra_gap_pct) next_entry += $urandom_range(3, 1);
+        next_cycle();
+      end else if (tag == "C") begin
+        // Clear once the array is empty
+        drain();
+        if (!idle) begin
+          errors++;
+          $display("cycle %0d: not idle after draining", cycle);
+        end
+        quiet_inputs();
+        clear = 1'b1;
+        next_cycle();
+        next_entry = cycle;
+      end else if (tag == "R") begin
+        // Reset with the last steps still in the array
+        $display("cycle %0d: reset in mid-traffic", cycle);
+        apply_reset();
+        any_step   = 1'b0;
+        next_entry = cycle;
+      end else begin
+        errors++;
+        $display("%s: unknown record %s", path, tag);
+        break;
+      end
+    end
+    $fclose(fd);
+    drain();
+    if (errors == 0) void'($system({"rm -f ", path}));
+  endtask
+
   initial begin
     string test;
     int steps;
@@ -543,6 +723,8 @@ module tb_pnp_mac;
     if (!$value$plusargs("steps=%d", steps)) steps = 3000;
     if (!$value$plusargs("layers=%d", layers)) layers = 12;
     if (!$value$plusargs("gap_step=%s", gap_step)) gap_step = "quiet";
+    if (!$value$plusargs("vector_dir=%s", vector_dir)) vector_dir = "build/mac";
+    if (!$value$plusargs("extra_gap=%d", extra_gap_pct)) extra_gap_pct = 30;
     if (gap_step != "quiet" && gap_step != "held" && gap_step != "random") begin
       $display("TEST FAILED: unknown gap_step %s", gap_step);
       $finish;
@@ -559,7 +741,7 @@ module tb_pnp_mac;
     checked = 0;
     swaps_seen = 0;
     busy_cycles = 0;
-    work_steps = 0;
+    busy_expected = 0;
     quiet_inputs();
     apply_reset();
     $display("test %s started, step lines between steps %s", test, gap_step);
@@ -567,6 +749,8 @@ module tb_pnp_mac;
       run_random(steps);
     end else if (test == "accumulate") begin
       run_accumulate(layers);
+    end else if (test == "fp_random" || test == "fp_directed" || test == "mixed") begin
+      run_vectors(test, steps);
     end else begin
       $display("TEST FAILED: unknown test %s", test);
       $finish;
@@ -576,17 +760,16 @@ module tb_pnp_mac;
       errors++;
       $display("%0d steps never came out", expected.size());
     end
-    // Check that o_busy marks one cycle for every tile step, as the busy counter needs
-    if (busy_cycles != work_steps) begin
+    // Check that o_busy marked every cycle of every working step, as the busy counter needs
+    if (busy_cycles != busy_expected || busy_due.size() != 0) begin
       errors++;
-      $display("o_busy high for %0d cycles, %0d tile steps sent", busy_cycles, work_steps);
+      $display("o_busy high for %0d cycles, %0d expected", busy_cycles, busy_expected);
     end
     if (checked == 0 || swaps_seen == 0) begin
       errors++;
       $display("nothing was checked");
     end
-    $display("checked %0d results, %0d swaps, busy %0d cycles for %0d steps", checked, swaps_seen,
-             busy_cycles, work_steps);
+    $display("checked %0d results, %0d swaps, busy %0d cycles", checked, swaps_seen, busy_cycles);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
