@@ -455,19 +455,22 @@ module pnp_cmd
   assign flag_in.irq = buf_desc.irq;
   assign flag_in.event_set = buf_desc.event_set;
 
-  pnp_cmd_fifo #(
+  pnp_fifo #(
       .WIDTH($bits(flags_t)),
       .DEPTH(FLAG_DEPTH)
   ) u_flags (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_flush(abort_end || halt_now),
+      .i_clear(abort_end || halt_now),
       .i_push (handover),
       .i_data (flag_in),
       .i_pop  (done_ok),
       .o_data (flag_head),
       .o_empty(flag_empty),
-      .o_full (flag_full)
+      .o_full (flag_full),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   always_ff @(posedge i_clk) begin

@@ -211,12 +211,13 @@ module pnp_dma_ldrow
     end
   end
 
-  pnp_dma_fifo #(
+  pnp_fifo #(
       .WIDTH($bits(ld_align_task_t)),
       .DEPTH(TASK_DEPTH)
   ) u_task_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_push (s2_go && first_r),
       .i_data (s2_task_r),
       .i_pop  (i_task_pop),
@@ -227,12 +228,13 @@ module pnp_dma_ldrow
   );
 
   // Row queues
-  pnp_dma_fifo #(
+  pnp_fifo #(
       .WIDTH($bits(ld_align_row_t)),
       .DEPTH(ALIGN_DEPTH)
   ) u_align_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_push (s2_go),
       .i_data (s2_align_r),
       .i_pop  (i_align_pop),
@@ -242,12 +244,13 @@ module pnp_dma_ldrow
       .o_count()
   );
 
-  pnp_dma_fifo #(
+  pnp_fifo #(
       .WIDTH($bits(ld_burst_row_t)),
       .DEPTH(BURST_DEPTH)
   ) u_burst_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_push (s2_go && s2_align_r.has_data),
       .i_data (s2_burst_r),
       .i_pop  (i_burst_pop),

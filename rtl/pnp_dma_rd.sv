@@ -329,12 +329,13 @@ module pnp_dma_rd
   assign out_in.fetch = ram_rd_fetch_r;
   assign out_in.last = ram_rd_last_r;
 
-  pnp_dma_fifo #(
+  pnp_fifo #(
       .WIDTH($bits(rbeat_t)),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_push (out_push),
       .i_data (out_in),
       .i_pop  (out_pop),

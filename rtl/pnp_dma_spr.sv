@@ -102,12 +102,13 @@ module pnp_dma_spr
 
   // Per client: word enables of each request, and the returned words
   for (genvar c = 0; c < 2; c++) begin : g_client
-    pnp_dma_fifo #(
+    pnp_fifo #(
         .WIDTH(2),
         .DEPTH(DEPTH)
     ) u_en_fifo (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
+        .i_clear(1'b0),
         .i_push (o_ready[c]),
         .i_data (i_en[c]),
         .i_pop  (i_beat_pop[c]),
@@ -121,12 +122,13 @@ module pnp_dma_spr
       assign word_push[c][w] = i_spr_rvalid[w] && tag_valid_r[w][SPAD_RD_LAT-1] &&
           (tag_client_r[w][SPAD_RD_LAT-1] == c[0]);
 
-      pnp_dma_fifo #(
+      pnp_fifo #(
           .WIDTH(SPAD_WW),
           .DEPTH(DEPTH)
       ) u_word_fifo (
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
+          .i_clear(1'b0),
           .i_push (word_push[c][w]),
           .i_data (i_spr_rdata[w]),
           .i_pop  (i_beat_pop[c] && en_head[c][w]),

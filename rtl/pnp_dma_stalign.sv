@@ -230,12 +230,13 @@ module pnp_dma_stalign
   end
 
   // Two entries keep the grants off the path back into the pipeline
-  pnp_dma_fifo #(
+  pnp_fifo #(
       .WIDTH($bits(token_t)),
       .DEPTH(2)
   ) u_out_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_push (b_go && (b_r.emit || b_r.task_last)),
       .i_data (c_in),
       .i_pop  (c_done),

@@ -157,12 +157,13 @@ module pnp_dma_strow
   end
 
   // Row queues
-  pnp_dma_fifo #(
+  pnp_fifo #(
       .WIDTH($bits(st_align_row_t)),
       .DEPTH(ALIGN_DEPTH)
   ) u_align_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_push (s2_go),
       .i_data (s2_align_r),
       .i_pop  (i_align_pop),
@@ -172,12 +173,13 @@ module pnp_dma_strow
       .o_count()
   );
 
-  pnp_dma_fifo #(
+  pnp_fifo #(
       .WIDTH($bits(st_read_row_t)),
       .DEPTH(READ_DEPTH)
   ) u_read_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_push (s2_go && s2_reads_r),
       .i_data (s2_read_r),
       .i_pop  (read_take),

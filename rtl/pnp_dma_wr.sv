@@ -144,12 +144,13 @@ module pnp_dma_wr
   assign o_slot_id = free_slot;
 
   // Staged bursts and task markers
-  pnp_dma_fifo #(
+  pnp_fifo #(
       .WIDTH($bits(aw_entry_t)),
       .DEPTH(AW_DEPTH)
   ) u_aw_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_push (i_aw_push),
       .i_data (i_aw_entry),
       .i_pop  (aw_pop),
@@ -231,12 +232,13 @@ module pnp_dma_wr
   assign wq_in.slot = aw_slot_r;
   assign wq_in.len  = aw_len_r;
 
-  pnp_dma_fifo #(
+  pnp_fifo #(
       .WIDTH($bits(wq_t)),
       .DEPTH(WR_SLOTS)
   ) u_wq_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_push (aw_fire),
       .i_data (wq_in),
       .i_pop  (wq_take),
@@ -287,12 +289,13 @@ module pnp_dma_wr
   assign wout_in.last = ram_rd_last_r;
   assign w_fire = !wout_empty && i_axi_wready;
 
-  pnp_dma_fifo #(
+  pnp_fifo #(
       .WIDTH($bits(wbeat_t)),
       .DEPTH(W_DEPTH)
   ) u_wout_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_push (ram_rd_pending_r),
       .i_data (wout_in),
       .i_pop  (w_fire),

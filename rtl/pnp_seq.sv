@@ -91,16 +91,10 @@ module pnp_seq
 
   drop_t drop_ctl;
 
-  // Scoreboard
-  slot_state_e [SLOTS-1:0] slot_state_r;
-
-  // State of a slot number; numbers past the last slot read as busy
-  function automatic slot_state_e state_of(input slot_state_e [SLOTS-1:0] states,
-                                           input slot_e slot);
-    return (int'(slot) < SLOTS) ? states[slot] : SLOT_USER;
-  endfunction
-  // Weight and parameter entries stay zero; the ownership monitor reads them all
+  // Slot states and extents. Only the monitors read the weight and parameter
+  // entries, whose extents stay zero.
   /* verilator lint_off UNUSEDSIGNAL */
+  slot_state_e [SLOTS-1:0] slot_state;
   spad_addr_t [SLOTS-1:0] slot_lo_r;
   spad_addr_t [SLOTS-1:0] slot_hi_r;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -261,6 +255,12 @@ module pnp_seq
   );
 
   // Task queues
+  logic   lq_empty;
+  logic   lq_full;
+  logic   sq_empty;
+  logic   sq_full;
+  logic   cq_empty;
+  logic   cq_full;
   logic   lq_valid;
   qtask_t lq_head;
   logic   lq_pop;
@@ -274,55 +274,75 @@ module pnp_seq
   ctask_t cq_head;
   logic   cq_pop;
 
-  pnp_seq_fifo #(
+  pnp_fifo #(
       .WIDTH($bits(qtask_t)),
       .DEPTH(LOAD_DEPTH)
   ) u_load_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(i_clear),
-      .i_push (tl_load_valid),
+      .i_push (tl_load_valid && lq_ready),
       .i_data (tl_load),
-      .o_ready(lq_ready),
-      .o_valid(lq_valid),
+      .i_pop  (lq_pop),
       .o_data (lq_head),
-      .i_pop  (lq_pop)
+      .o_empty(lq_empty),
+      .o_full (lq_full),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  pnp_seq_fifo #(
+  assign lq_ready = !lq_full;
+  assign lq_valid = !lq_empty;
+
+  pnp_fifo #(
       .WIDTH($bits(qtask_t)),
       .DEPTH(STORE_DEPTH)
   ) u_store_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(i_clear),
-      .i_push (tl_store_valid),
+      .i_push (tl_store_valid && sq_ready),
       .i_data (tl_store),
-      .o_ready(sq_ready),
-      .o_valid(sq_valid),
+      .i_pop  (sq_pop),
       .o_data (sq_head),
-      .i_pop  (sq_pop)
+      .o_empty(sq_empty),
+      .o_full (sq_full),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  pnp_seq_fifo #(
+  assign sq_ready = !sq_full;
+  assign sq_valid = !sq_empty;
+
+  pnp_fifo #(
       .WIDTH($bits(ctask_t)),
       .DEPTH(TASK_DEPTH)
   ) u_task_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(i_clear),
-      .i_push (tl_task_valid),
+      .i_push (tl_task_valid && cq_ready),
       .i_data (tl_task),
-      .o_ready(cq_ready),
-      .o_valid(cq_valid),
+      .i_pop  (cq_pop),
       .o_data (cq_head),
-      .i_pop  (cq_pop)
+      .o_empty(cq_empty),
+      .o_full (cq_full),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  assign cq_ready = !cq_full;
+  assign cq_valid = !cq_empty;
 
   // Compute sequencer
   logic comp_ready;
   logic comp_wait_buffer;
   logic comp_idle;
+  logic rq_empty;
+  logic rq_full;
   logic rq_ready;
   logic rq_valid;
   release_t rq_head;
@@ -334,74 +354,78 @@ module pnp_seq
   logic sq_dropped;
   logic cq_dropped;
   logic cq_issue;
-  logic cq_slots_ok;
   logic cq_wait_load;
   logic cq_wait_out;
-  slot_e cq_in_slot;
-  slot_e cq_wgt_slot;
-  slot_e cq_res_slot;
-  slot_e cq_par_slot;
   slot_e cq_out_slot;
-
-  // States of the slots that queue heads and completions name
-  slot_state_e lq_state;
-  slot_state_e sq_state;
-  slot_state_e cq_in_state;
-  slot_state_e cq_wgt_state;
-  slot_state_e cq_res_state;
-  slot_state_e cq_par_state;
-  slot_state_e cq_out_state;
-  slot_state_e load_done_state;
-  slot_state_e read_done_state;
-  slot_state_e rq_in_state;
-  slot_state_e rq_wgt_state;
-  slot_state_e job_out_state;
-  slot_state_e job_res_state;
-  slot_state_e job_par_state;
-
-  assign lq_state = state_of(slot_state_r, lq_head.work.slot);
-  assign sq_state = state_of(slot_state_r, sq_head.work.slot);
-  assign cq_in_state = state_of(slot_state_r, cq_in_slot);
-  assign cq_wgt_state = state_of(slot_state_r, cq_wgt_slot);
-  assign cq_res_state = state_of(slot_state_r, cq_res_slot);
-  assign cq_par_state = state_of(slot_state_r, cq_par_slot);
-  assign cq_out_state = state_of(slot_state_r, cq_out_slot);
-  assign load_done_state = state_of(slot_state_r, i_load_done_slot);
-  assign read_done_state = state_of(slot_state_r, i_store_read_done_slot);
-  assign rq_in_state = state_of(slot_state_r, rq_head.in_half ? SLOT_IN1 : SLOT_IN0);
-  assign rq_wgt_state = state_of(slot_state_r, rq_head.wgt_half ? SLOT_WGT1 : SLOT_WGT0);
-  assign job_out_state = state_of(slot_state_r, i_job_done.out_half ? SLOT_OUT1 : SLOT_OUT0);
-  assign job_res_state = state_of(slot_state_r, i_job_done.res_half ? SLOT_RES1 : SLOT_RES0);
-  assign job_par_state = state_of(slot_state_r, i_job_done.par_half ? SLOT_PAR1 : SLOT_PAR0);
+  logic load_grant;
+  logic store_grant;
+  logic task_grant;
+  logic retire_fire;
 
   assign lq_dropped = lq_valid && is_dropped(drop_ctl, lq_head.work.desc_idx);
   assign lq_issue = lq_valid && (!lq_dropped ||
       (lq_head.cont && comp_open && (lq_head.serial == comp_open_serial)));
   // Offer nothing in the clear cycle: the queues still hold the aborted tasks
-  assign o_load_valid = lq_issue && (lq_state == SLOT_FREE) && !i_clear;
+  assign o_load_valid = lq_issue && load_grant && !i_clear;
   assign o_load = lq_head.work;
   assign lq_pop = o_load_valid && i_load_ready;
 
   assign sq_dropped = sq_valid && is_dropped(drop_ctl, sq_head.work.desc_idx);
-  assign o_store_valid = sq_valid && !sq_dropped && (sq_state == SLOT_READY) && !i_clear;
+  assign o_store_valid = sq_valid && !sq_dropped && store_grant && !i_clear;
   assign o_store = sq_head.work;
   assign sq_pop = o_store_valid && i_store_ready;
 
-  assign cq_in_slot = cq_head.in_half ? SLOT_IN1 : SLOT_IN0;
-  assign cq_wgt_slot = cq_head.wgt_half ? SLOT_WGT1 : SLOT_WGT0;
-  assign cq_res_slot = cq_head.res_half ? SLOT_RES1 : SLOT_RES0;
-  assign cq_par_slot = cq_head.par_half ? SLOT_PAR1 : SLOT_PAR0;
   assign cq_out_slot = cq_head.out_half ? SLOT_OUT1 : SLOT_OUT0;
   assign cq_dropped = cq_valid && is_dropped(drop_ctl, cq_head.desc_idx);
   assign cq_issue = cq_valid && (!cq_dropped ||
       (!cq_head.acc_first && comp_open && (cq_head.serial == comp_open_serial)));
-  assign cq_wait_load = (cq_head.in_first && (cq_in_state != SLOT_READY)) ||
-      (cq_head.wgt_first && (cq_wgt_state != SLOT_READY)) ||
-      (cq_head.res_first && (cq_res_state != SLOT_READY)) ||
-      (cq_head.par_first && (cq_par_state != SLOT_READY));
-  assign cq_wait_out = cq_head.out_first && (cq_out_state != SLOT_FREE);
-  assign cq_slots_ok = !cq_wait_load && !cq_wait_out;
-  assign cq_pop = cq_issue && cq_slots_ok && comp_ready && rq_ready;
+  assign cq_pop = task_grant && comp_ready && rq_ready;
+
+  pnp_seq_sb u_sb (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_clear),
+      .i_load_valid(lq_issue),
+      .i_load_slot(lq_head.work.slot),
+      .i_load_ready(i_load_ready && !i_clear),
+      .o_load_grant(load_grant),
+      .i_store_valid(sq_valid && !sq_dropped),
+      .i_store_slot(sq_head.work.slot),
+      .i_store_ready(i_store_ready && !i_clear),
+      .o_store_grant(store_grant),
+      .i_task_valid(cq_issue),
+      .i_task_in_first(cq_head.in_first),
+      .i_task_in_half(cq_head.in_half),
+      .i_task_wgt_first(cq_head.wgt_first),
+      .i_task_wgt_half(cq_head.wgt_half),
+      .i_task_res_first(cq_head.res_first),
+      .i_task_res_half(cq_head.res_half),
+      .i_task_par_first(cq_head.par_first),
+      .i_task_par_half(cq_head.par_half),
+      .i_task_out_first(cq_head.out_first),
+      .i_task_out_half(cq_head.out_half),
+      .i_task_ready(comp_ready && rq_ready),
+      .o_task_grant(task_grant),
+      .o_task_wait_load(cq_wait_load),
+      .o_task_wait_out(cq_wait_out),
+      .i_load_done_valid(i_load_done_valid),
+      .i_load_done_slot(i_load_done_slot),
+      .i_read_done_valid(i_store_read_done_valid),
+      .i_read_done_slot(i_store_read_done_slot),
+      .i_retire_valid(retire_fire),
+      .i_retire_in_last(rq_head.in_last),
+      .i_retire_in_half(rq_head.in_half),
+      .i_retire_wgt_last(rq_head.wgt_last),
+      .i_retire_wgt_half(rq_head.wgt_half),
+      .i_job_valid(i_job_done_valid),
+      .i_job_out_last(i_job_done.out_last),
+      .i_job_out_half(i_job_done.out_half),
+      .i_job_res_last(i_job_done.res_last),
+      .i_job_res_half(i_job_done.res_half),
+      .i_job_par_last(i_job_done.par_last),
+      .i_job_par_half(i_job_done.par_half),
+      .o_slot_state(slot_state)
+  );
 
   pnp_seq_comp u_comp (
       .i_clk(i_clk),
@@ -438,7 +462,7 @@ module pnp_seq
   assign rq_push.wgt_last = cq_head.wgt_last;
   assign rq_push.wgt_half = cq_head.wgt_half;
 
-  pnp_seq_fifo #(
+  pnp_fifo #(
       .WIDTH($bits(release_t)),
       .DEPTH(RETIRE_DEPTH)
   ) u_retire_queue (
@@ -447,25 +471,27 @@ module pnp_seq
       .i_clear(i_clear),
       .i_push (cq_pop),
       .i_data (rq_push),
-      .o_ready(rq_ready),
-      .o_valid(rq_valid),
+      .i_pop  (retire_fire),
       .o_data (rq_head),
-      .i_pop  (i_retire_valid && i_retire_task_last)
+      .o_empty(rq_empty),
+      .o_full (rq_full),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Slot states
-  logic retire_fire;
+  assign rq_ready = !rq_full;
+  assign rq_valid = !rq_empty;
+
   assign retire_fire = i_retire_valid && i_retire_task_last && rq_valid;
 
+  // Extents of the slots in use
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      slot_state_r <= {SLOTS{SLOT_FREE}};
       slot_lo_r <= '0;
       slot_hi_r <= '0;
     end else begin
-      // Loads and stores handed to the DMA
       if (lq_pop && (int'(lq_head.work.slot) < SLOTS)) begin
-        slot_state_r[lq_head.work.slot] <= SLOT_DMA;
         if (lq_head.work.kind == TASK_LOAD_ACT) begin
           slot_lo_r[lq_head.work.slot] <= lq_head.work.sp.base;
           slot_hi_r[lq_head.work.slot] <= lq_head.work.sp.base +
@@ -476,43 +502,10 @@ module pnp_seq
           slot_hi_r[lq_head.work.slot] <= '0;
         end
       end
-      if (sq_pop && (int'(sq_head.work.slot) < SLOTS)) slot_state_r[sq_head.work.slot] <= SLOT_DMA;
-
-      // Compute claims its slots
-      if (cq_pop) begin
-        if (cq_head.in_first) slot_state_r[cq_in_slot] <= SLOT_USER;
-        if (cq_head.wgt_first) slot_state_r[cq_wgt_slot] <= SLOT_USER;
-        if (cq_head.res_first) slot_state_r[cq_res_slot] <= SLOT_USER;
-        if (cq_head.par_first) slot_state_r[cq_par_slot] <= SLOT_USER;
-        if (cq_head.out_first) begin
-          slot_state_r[cq_out_slot] <= SLOT_USER;
-          slot_lo_r[cq_out_slot] <= desc_tab_r[cq_head.tag].out_base[cq_head.out_half];
-          slot_hi_r[cq_out_slot] <= desc_tab_r[cq_head.tag].out_base[cq_head.out_half] +
-              cfg_tab_r[cq_head.tag].out_ext;
-        end
-      end
-
-      // Completions
-      if (i_load_done_valid && (int'(i_load_done_slot) < SLOTS)) begin
-        slot_state_r[i_load_done_slot] <= SLOT_READY;
-      end
-      if (i_store_read_done_valid && (int'(i_store_read_done_slot) < SLOTS)) begin
-        slot_state_r[i_store_read_done_slot] <= SLOT_FREE;
-      end
-      if (retire_fire) begin
-        if (rq_head.in_last) slot_state_r[rq_head.in_half?SLOT_IN1 : SLOT_IN0] <= SLOT_FREE;
-        if (rq_head.wgt_last) slot_state_r[rq_head.wgt_half?SLOT_WGT1 : SLOT_WGT0] <= SLOT_FREE;
-      end
-      if (i_job_done_valid) begin
-        if (i_job_done.out_last) begin
-          slot_state_r[i_job_done.out_half?SLOT_OUT1 : SLOT_OUT0] <= SLOT_READY;
-        end
-        if (i_job_done.res_last) begin
-          slot_state_r[i_job_done.res_half?SLOT_RES1 : SLOT_RES0] <= SLOT_FREE;
-        end
-        if (i_job_done.par_last) begin
-          slot_state_r[i_job_done.par_half?SLOT_PAR1 : SLOT_PAR0] <= SLOT_FREE;
-        end
+      if (cq_pop && cq_head.out_first) begin
+        slot_lo_r[cq_out_slot] <= desc_tab_r[cq_head.tag].out_base[cq_head.out_half];
+        slot_hi_r[cq_out_slot] <= desc_tab_r[cq_head.tag].out_base[cq_head.out_half] +
+            cfg_tab_r[cq_head.tag].out_ext;
       end
     end
   end
@@ -583,50 +576,18 @@ module pnp_seq
   assign o_stall_load = cq_issue && cq_wait_load;
   assign o_stall_store = (cq_issue && !cq_wait_load && cq_wait_out) || comp_wait_buffer;
 
-  // Ownership: every slot move starts from the state it needs
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   i_load_done_valid |-> load_done_state == SLOT_DMA);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   i_store_read_done_valid |-> read_done_state == SLOT_DMA);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   i_load_done_valid && i_store_read_done_valid |->
-                   i_load_done_slot != i_store_read_done_slot);
-
-  // Compute reads only slots it owns
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   cq_pop && !cq_head.in_first |-> cq_in_state == SLOT_USER);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   cq_pop && !cq_head.wgt_first |-> cq_wgt_state == SLOT_USER);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   cq_pop && !cq_head.out_first |-> cq_out_state == SLOT_USER);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   retire_fire && rq_head.in_last |->
-                   rq_in_state == SLOT_USER);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   retire_fire && rq_head.wgt_last |->
-                   rq_wgt_state == SLOT_USER);
-
-  // Post-processing reads its slots while it owns them
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   i_job_done_valid && i_job_done.out_last |->
-                   job_out_state == SLOT_USER);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   i_job_done_valid && i_job_done.res_last |->
-                   job_res_state == SLOT_USER);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   i_job_done_valid && i_job_done.par_last |->
-                   job_par_state == SLOT_USER);
+  // Every retire of a task's last step has its release list
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
                    i_retire_valid && i_retire_task_last |-> rq_valid);
 
   // Activation slots in use hold disjoint extents
   for (genvar a = 0; a < int'(SLOT_WGT0); a++) begin : g_extent
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                     (slot_state_r[a] != SLOT_FREE) |-> (slot_lo_r[a] <= slot_hi_r[a]));
+                     (slot_state[a] != SLOT_FREE) |-> (slot_lo_r[a] <= slot_hi_r[a]));
     for (genvar b = a + 1; b < int'(SLOT_WGT0); b++) begin : g_pair
       assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                       (slot_state_r[a] != SLOT_FREE) && (slot_state_r[b] != SLOT_FREE) &&
-                       (slot_state_r[a] != SLOT_DMA || slot_lo_r[a] != 0 || slot_hi_r[a] != 0) |->
+                       (slot_state[a] != SLOT_FREE) && (slot_state[b] != SLOT_FREE) &&
+                       (slot_state[a] != SLOT_DMA || slot_lo_r[a] != 0 || slot_hi_r[a] != 0) |->
                        (slot_hi_r[a] < slot_lo_r[b]) || (slot_hi_r[b] < slot_lo_r[a]));
     end
   end

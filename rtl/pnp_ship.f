@@ -11,11 +11,10 @@ rtl/pnp_fp_norm.sv
 rtl/pnp_fp_add.sv
 rtl/pnp_fp_mul.sv
 rtl/pnp_cmd_count64.sv
-rtl/pnp_cmd_fifo.sv
+rtl/pnp_fifo.sv
 rtl/pnp_cmd_satcount.sv
 rtl/pnp_cmd.sv
 rtl/pnp_dma_errq.sv
-rtl/pnp_dma_fifo.sv
 rtl/pnp_dma_ldalign.sv
 rtl/pnp_dma_ldrow.sv
 rtl/pnp_dma_rd.sv
@@ -32,7 +31,7 @@ rtl/pnp_spad_wbuf.sv
 rtl/pnp_spad.sv
 rtl/pnp_seq_check.sv
 rtl/pnp_seq_comp.sv
-rtl/pnp_seq_fifo.sv
+rtl/pnp_seq_sb.sv
 rtl/pnp_seq_mul.sv
 rtl/pnp_seq_strip.sv
 rtl/pnp_seq_tiler.sv

@@ -1,5 +1,5 @@
 rtl/pnp_pkg.sv
-rtl/pnp_cmd_fifo.sv
+rtl/pnp_fifo.sv
 rtl/pnp_cmd_count64.sv
 rtl/pnp_cmd_satcount.sv
 rtl/pnp_cmd.sv

@@ -329,5 +329,5 @@ bind pnp_top pnp_cover u_cover (
     .i_bank_valid    (u_spad.req_valid),
     .i_bank_gnt      (u_spad.gnt),
     .i_read_slot_free(u_dma.u_rd.slot_free),
-    .i_slot_state    (u_seq.slot_state_r)
+    .i_slot_state    (u_seq.slot_state)
 );

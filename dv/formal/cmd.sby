@@ -19,18 +19,18 @@ vcd_sim on
 smtbmc bitwuzla
 
 [script]
-ring2: read_slang -D FORMAL --top pnp_cmd_formal -G RING_LOG=1 -G PROGRESS=0 pnp_pkg.sv pnp_cmd_fifo.sv pnp_cmd_count64.sv pnp_cmd_satcount.sv pnp_cmd.sv pnp_cmd_props.sv pnp_cmd_formal.sv
-ring4: read_slang -D FORMAL --top pnp_cmd_formal -G RING_LOG=2 -G PROGRESS=0 pnp_pkg.sv pnp_cmd_fifo.sv pnp_cmd_count64.sv pnp_cmd_satcount.sv pnp_cmd.sv pnp_cmd_props.sv pnp_cmd_formal.sv
-cover4: read_slang -D FORMAL -D FORMAL_COVER --top pnp_cmd_formal -G RING_LOG=2 -G PROGRESS=0 pnp_pkg.sv pnp_cmd_fifo.sv pnp_cmd_count64.sv pnp_cmd_satcount.sv pnp_cmd.sv pnp_cmd_props.sv pnp_cmd_formal.sv
-progress2: read_slang -D FORMAL --top pnp_cmd_formal -G RING_LOG=1 -G PROGRESS=1 pnp_pkg.sv pnp_cmd_fifo.sv pnp_cmd_count64.sv pnp_cmd_satcount.sv pnp_cmd.sv pnp_cmd_props.sv pnp_cmd_formal.sv
-progress4: read_slang -D FORMAL --top pnp_cmd_formal -G RING_LOG=2 -G PROGRESS=1 pnp_pkg.sv pnp_cmd_fifo.sv pnp_cmd_count64.sv pnp_cmd_satcount.sv pnp_cmd.sv pnp_cmd_props.sv pnp_cmd_formal.sv
+ring2: read_slang -D FORMAL --top pnp_cmd_formal -G RING_LOG=1 -G PROGRESS=0 pnp_pkg.sv pnp_fifo.sv pnp_cmd_count64.sv pnp_cmd_satcount.sv pnp_cmd.sv pnp_cmd_props.sv pnp_cmd_formal.sv
+ring4: read_slang -D FORMAL --top pnp_cmd_formal -G RING_LOG=2 -G PROGRESS=0 pnp_pkg.sv pnp_fifo.sv pnp_cmd_count64.sv pnp_cmd_satcount.sv pnp_cmd.sv pnp_cmd_props.sv pnp_cmd_formal.sv
+cover4: read_slang -D FORMAL -D FORMAL_COVER --top pnp_cmd_formal -G RING_LOG=2 -G PROGRESS=0 pnp_pkg.sv pnp_fifo.sv pnp_cmd_count64.sv pnp_cmd_satcount.sv pnp_cmd.sv pnp_cmd_props.sv pnp_cmd_formal.sv
+progress2: read_slang -D FORMAL --top pnp_cmd_formal -G RING_LOG=1 -G PROGRESS=1 pnp_pkg.sv pnp_fifo.sv pnp_cmd_count64.sv pnp_cmd_satcount.sv pnp_cmd.sv pnp_cmd_props.sv pnp_cmd_formal.sv
+progress4: read_slang -D FORMAL --top pnp_cmd_formal -G RING_LOG=2 -G PROGRESS=1 pnp_pkg.sv pnp_fifo.sv pnp_cmd_count64.sv pnp_cmd_satcount.sv pnp_cmd.sv pnp_cmd_props.sv pnp_cmd_formal.sv
 prep -top pnp_cmd_formal
 
 [files]
-build/formal/rtl/pnp_pkg.sv
-build/formal/rtl/pnp_cmd_fifo.sv
-build/formal/rtl/pnp_cmd_count64.sv
-build/formal/rtl/pnp_cmd_satcount.sv
-build/formal/rtl/pnp_cmd.sv
+@FORMAL_OUT@/rtl/pnp_pkg.sv
+@FORMAL_OUT@/rtl/pnp_fifo.sv
+@FORMAL_OUT@/rtl/pnp_cmd_count64.sv
+@FORMAL_OUT@/rtl/pnp_cmd_satcount.sv
+@FORMAL_OUT@/rtl/pnp_cmd.sv
 dv/formal/pnp_cmd_props.sv
 dv/formal/pnp_cmd_formal.sv

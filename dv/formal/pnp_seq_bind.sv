@@ -4,7 +4,7 @@ bind pnp_seq pnp_seq_props u_seq_props (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_clear(i_clear),
-    .i_slot_state(slot_state_r),
+    .i_slot_state(slot_state),
     .i_slot_lo(slot_lo_r),
     .i_slot_hi(slot_hi_r),
     .i_load_issue(lq_pop),

@@ -199,7 +199,7 @@ module pnp_seq_formal
   assign store_done_idx = write_head.idx;
   assign store_done_last = write_head.last;
 
-  pnp_formal_fifo #(
+  pnp_fifo #(
       .WIDTH($bits(slot_e)),
       .DEPTH(4)
   ) u_load_fifo (
@@ -211,10 +211,11 @@ module pnp_seq_formal
       .i_pop  (load_done_valid),
       .o_data (load_head),
       .o_empty(load_empty),
-      .o_full (load_full)
+      .o_full (load_full),
+      .o_count()
   );
 
-  pnp_formal_fifo #(
+  pnp_fifo #(
       .WIDTH($bits(store_entry_t)),
       .DEPTH(2)
   ) u_read_fifo (
@@ -226,10 +227,11 @@ module pnp_seq_formal
       .i_pop  (store_read_done_valid),
       .o_data (read_head),
       .o_empty(read_empty),
-      .o_full (read_full)
+      .o_full (read_full),
+      .o_count()
   );
 
-  pnp_formal_fifo #(
+  pnp_fifo #(
       .WIDTH($bits(store_entry_t)),
       .DEPTH(2)
   ) u_write_fifo (
@@ -241,7 +243,8 @@ module pnp_seq_formal
       .i_pop  (store_done_valid),
       .o_data (write_head),
       .o_empty(write_empty),
-      .o_full (write_full)
+      .o_full (write_full),
+      .o_count()
   );
 
   // Kernel transform model: one shadow weight set
@@ -318,7 +321,7 @@ module pnp_seq_formal
     if (job_valid && job_ready) buffer_job_r[job.buffer] <= job_entry;
   end
 
-  pnp_formal_fifo #(
+  pnp_fifo #(
       .WIDTH($bits(retire_entry_t)),
       .DEPTH(4)
   ) u_retire_fifo (
@@ -330,10 +333,11 @@ module pnp_seq_formal
       .i_pop  (retire_valid),
       .o_data (retire_head),
       .o_empty(retire_empty),
-      .o_full (retire_full)
+      .o_full (retire_full),
+      .o_count()
   );
 
-  pnp_formal_fifo #(
+  pnp_fifo #(
       .WIDTH(1),
       .DEPTH(2)
   ) u_drain_fifo (
@@ -345,10 +349,11 @@ module pnp_seq_formal
       .i_pop  (drained_valid),
       .o_data (drain_head),
       .o_empty(drain_empty),
-      .o_full (drain_full)
+      .o_full (drain_full),
+      .o_count()
   );
 
-  pnp_formal_fifo #(
+  pnp_fifo #(
       .WIDTH($bits(job_marks_t)),
       .DEPTH(2)
   ) u_post_fifo (
@@ -360,7 +365,8 @@ module pnp_seq_formal
       .i_pop  (job_done_valid),
       .o_data (post_head),
       .o_empty(post_empty),
-      .o_full (post_full)
+      .o_full (post_full),
+      .o_count()
   );
 
   // Command processor model: ring order, drop after an invalid descriptor, abort

@@ -21,10 +21,10 @@ vcd_sim on
 smtbmc bitwuzla
 
 [script]
-safety_task: read_slang -D FORMAL --top pnp_seq_formal -G PROGRESS=0 pnp_pkg.sv pnp_seq_pkg.sv pnp_seq_fifo.sv pnp_seq_mul.sv pnp_seq_check.sv pnp_seq_tiler.sv pnp_seq_comp.sv pnp_seq.sv pnp_formal_fifo.sv pnp_seq_shape.sv pnp_seq_props.sv pnp_seq_bind.sv pnp_seq_formal.sv
-early: read_slang -D FORMAL -D FORMAL_COVER --top pnp_seq_formal -G PROGRESS=1 -G COVER_SET=1 pnp_pkg.sv pnp_seq_pkg.sv pnp_seq_fifo.sv pnp_seq_mul.sv pnp_seq_check.sv pnp_seq_tiler.sv pnp_seq_comp.sv pnp_seq.sv pnp_formal_fifo.sv pnp_seq_shape.sv pnp_seq_props.sv pnp_seq_bind.sv pnp_seq_formal.sv
-late: read_slang -D FORMAL -D FORMAL_COVER --top pnp_seq_formal -G PROGRESS=1 -G COVER_SET=2 pnp_pkg.sv pnp_seq_pkg.sv pnp_seq_fifo.sv pnp_seq_mul.sv pnp_seq_check.sv pnp_seq_tiler.sv pnp_seq_comp.sv pnp_seq.sv pnp_formal_fifo.sv pnp_seq_shape.sv pnp_seq_props.sv pnp_seq_bind.sv pnp_seq_formal.sv
-progress_task: read_slang -D FORMAL --top pnp_seq_formal -G PROGRESS=1 pnp_pkg.sv pnp_seq_pkg.sv pnp_seq_fifo.sv pnp_seq_mul.sv pnp_seq_check.sv pnp_seq_tiler.sv pnp_seq_comp.sv pnp_seq.sv pnp_formal_fifo.sv pnp_seq_shape.sv pnp_seq_props.sv pnp_seq_bind.sv pnp_seq_formal.sv
+safety_task: read_slang -D FORMAL --top pnp_seq_formal -G PROGRESS=0 pnp_pkg.sv pnp_seq_pkg.sv pnp_fifo.sv pnp_seq_mul.sv pnp_seq_check.sv pnp_seq_strip.sv pnp_seq_tiler.sv pnp_seq_comp.sv pnp_seq_sb.sv pnp_seq.sv pnp_seq_shape.sv pnp_seq_props.sv pnp_seq_bind.sv pnp_seq_formal.sv
+early: read_slang -D FORMAL -D FORMAL_COVER --top pnp_seq_formal -G PROGRESS=1 -G COVER_SET=1 pnp_pkg.sv pnp_seq_pkg.sv pnp_fifo.sv pnp_seq_mul.sv pnp_seq_check.sv pnp_seq_strip.sv pnp_seq_tiler.sv pnp_seq_comp.sv pnp_seq_sb.sv pnp_seq.sv pnp_seq_shape.sv pnp_seq_props.sv pnp_seq_bind.sv pnp_seq_formal.sv
+late: read_slang -D FORMAL -D FORMAL_COVER --top pnp_seq_formal -G PROGRESS=1 -G COVER_SET=2 pnp_pkg.sv pnp_seq_pkg.sv pnp_fifo.sv pnp_seq_mul.sv pnp_seq_check.sv pnp_seq_strip.sv pnp_seq_tiler.sv pnp_seq_comp.sv pnp_seq_sb.sv pnp_seq.sv pnp_seq_shape.sv pnp_seq_props.sv pnp_seq_bind.sv pnp_seq_formal.sv
+progress_task: read_slang -D FORMAL --top pnp_seq_formal -G PROGRESS=1 pnp_pkg.sv pnp_seq_pkg.sv pnp_fifo.sv pnp_seq_mul.sv pnp_seq_check.sv pnp_seq_strip.sv pnp_seq_tiler.sv pnp_seq_comp.sv pnp_seq_sb.sv pnp_seq.sv pnp_seq_shape.sv pnp_seq_props.sv pnp_seq_bind.sv pnp_seq_formal.sv
 prep -top pnp_seq_formal
 async2sync
 chformal -lower
@@ -34,20 +34,21 @@ wino_late_trace: sim -q -zinit -r wino_late.yw -w
 stream_start_trace: sim -q -zinit -r stream_start.yw -w
 
 [files]
-build/formal/rtl/pnp_pkg.sv
-build/formal/rtl/pnp_seq_pkg.sv
-build/formal/rtl/pnp_seq_fifo.sv
-build/formal/rtl/pnp_seq_mul.sv
-build/formal/rtl/pnp_seq_check.sv
-build/formal/rtl/pnp_seq_tiler.sv
-build/formal/rtl/pnp_seq_comp.sv
-build/formal/rtl/pnp_seq.sv
-dv/formal/pnp_formal_fifo.sv
+@FORMAL_OUT@/rtl/pnp_pkg.sv
+@FORMAL_OUT@/rtl/pnp_seq_pkg.sv
+@FORMAL_OUT@/rtl/pnp_fifo.sv
+@FORMAL_OUT@/rtl/pnp_seq_mul.sv
+@FORMAL_OUT@/rtl/pnp_seq_check.sv
+@FORMAL_OUT@/rtl/pnp_seq_strip.sv
+@FORMAL_OUT@/rtl/pnp_seq_tiler.sv
+@FORMAL_OUT@/rtl/pnp_seq_comp.sv
+@FORMAL_OUT@/rtl/pnp_seq_sb.sv
+@FORMAL_OUT@/rtl/pnp_seq.sv
 dv/formal/pnp_seq_shape.sv
 dv/formal/pnp_seq_props.sv
 dv/formal/pnp_seq_bind.sv
 dv/formal/pnp_seq_formal.sv
-wino_start_trace: build/formal/prefix/wino_start.yw
-wino_mid_trace: build/formal/prefix/wino_mid.yw
-wino_late_trace: build/formal/prefix/wino_late.yw
-stream_start_trace: build/formal/prefix/stream_start.yw
+wino_start_trace: @FORMAL_OUT@/prefix/wino_start.yw
+wino_mid_trace: @FORMAL_OUT@/prefix/wino_mid.yw
+wino_late_trace: @FORMAL_OUT@/prefix/wino_late.yw
+stream_start_trace: @FORMAL_OUT@/prefix/stream_start.yw

@@ -37,7 +37,7 @@ def main():
     for row in rows:
         work = os.path.join(ROOT, opts.out, row["id"])
         shutil.rmtree(work, ignore_errors=True)
-        shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+        shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", "build_*", ".git", "__pycache__"))
         target = os.path.join(work, row["file"])
         lines = open(target).read().split("\n")
         number = int(row["line"]) - 1

@@ -158,7 +158,7 @@ module pnp_seq_tb;
 
   // Scoreboard slot states, read in one place
   slot_state_e [SLOTS-1:0] slot_state;
-  assign slot_state = dut.slot_state_r;
+  assign slot_state = dut.slot_state;
 
   // Layers of the running test, by descriptor index
   shape_t shape_of[int];

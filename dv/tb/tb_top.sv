@@ -247,7 +247,7 @@ module tb_top;
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_enable    (tb_top.own_mon_enable),
-      .i_slot_state(u_seq.slot_state_r),
+      .i_slot_state(u_seq.slot_state),
       .i_slot_lo   (u_seq.slot_lo_r),
       .i_slot_hi   (u_seq.slot_hi_r),
       .i_itx_valid (itx_sp_valid),
