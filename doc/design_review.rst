@@ -2,10 +2,11 @@ Design review findings
 ======================
 
 The plan was reviewed twice before design work by reviewers who had only the
-requirements and the plan, each working concrete cases through it. This table
-keeps every finding that held: the failing case, its severity, the fix now in
-the design or the reason for none, and the test or run that covers it. A
-test that is not written yet is marked so and listed in the known issues.
+requirements and the plan, each working concrete cases through it, and the
+FP16 plan once more after the INT8 datapath was built. The tables keep every
+finding that held: the failing case, its severity, the fix now in the design
+or the reason for none, and the test or run that covers it. A test that is not
+written yet is marked so and listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -96,3 +97,55 @@ test that is not written yet is marked so and listed in the known issues.
      - data corruption
      - off-diagonal products are forced to +0 in depthwise mode; the model computes each channel alone
      - not yet written (FP16 depthwise with an infinite input)
+
+Review of the FP16 plan
+-----------------------
+
+After the INT8 datapath was built, the FP16 plan was reviewed once more by a
+reviewer who had the requirements, the plan and the FP16 numerics of the
+interface specification, and who worked FP16 cases through them. The tests
+named here are written together with the FP16 datapath.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 10 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - FP16 accumulation as first planned, two lanes a cycle with each pair sum added to the FP32 accumulator: one FP32 addition a cycle feeds one running sum, and one accumulator row is read, added and written in four consecutive cycles
+     - cannot meet timing
+     - a position group works as 2 output channels by 8 lanes, the eight products of each channel form one fused dot product, and the accumulator makes one read-modify-write per row per step
+     - unit synthesis of the array and the accumulator at 400 MHz (``make synth-units``); the accumulator's hazard assertions in the FP16 unit tests of the accumulator
+   * - 18
+     - 1x1 FP16 with x = [1, 2^-11, 2^-12, 0, 2^-12, 0, 2^-12, 0] and w = [1, 1, 2^-12, 0, 2^-12, 0, 2^-12, 0]: rounding each pair sum gives 0x3C00, a fused sum gives 0x3C01. A bias of -0 gives -0 or +0 depending on whether the first pass writes or adds
+     - model and RTL disagree
+     - the specification fixes the fused sum (anchor, guard bits, sticky bit with negative addends, sign of zero, special values) and one operand width, 24-bit significands on cells with an unsigned mode, before model or RTL is written
+     - both cases as directed FP16 unit tests of the array and accumulator and as top-level FP16 cases
+   * - 19
+     - NaN through ReLU: the rule t > 0 ? t : +0 turns NaN into +0, while the special-value rule keeps NaN. A model that computes B^T d B as matrix products multiplies the zero coefficients by NaN and spreads it to all four outputs of an F(2x2) tile
+     - model and RTL disagree
+     - ReLU and ReLU6 pass NaN, and terms with a zero coefficient in B, G and A are left out. The specification states both.
+     - top-level FP16 cases with NaN and infinite inputs under every activation, and with a NaN at a tile corner
+   * - 20
+     - FP16 F(4x4), 960 pixels wide, 64 to 64 channels: the two input regions need 92,352 words in the resident order, or 72,984 with the output region in the streaming order, against the 65,536 words of the scratchpad. FP16 F(2x2) with a residual fails as well
+     - layer rejected
+     - column strips with halo columns, the strip width given by the descriptor
+     - top-level cases of wide FP16 F(4x4) and F(2x2) layers with a residual, and of an INT8 F(2x2) layer 1,920 pixels wide with a residual
+   * - 21
+     - F(4x4) with 64-tile batches: 64 tiles of 36 positions need 2,304 accumulator rows per channel block against 1,024
+     - requirement not met
+     - F(4x4) batches hold 16 tiles. The specification states this departure from the 64-tile batch of the requirements, with its reason.
+     - top-level F(4x4) cases with several batches and output blocks
+
+The reviewer also found these to hold:
+
+- With FP32 operands the final rounding to FP16 dominates the error, at 2^-11
+  or less against bounds of 2^-9 and 2^-7.
+- FP32 sums stay below 2^48, so nothing overflows.
+- The fused dot product fits four stages at 400 MHz if the multiplier's second
+  stage recombines the cell products and takes the exponent maximum.
+- An F(4x4) weight set takes about 36 cycles, within one 64-cycle pass.

@@ -17,10 +17,13 @@ syn-files:
 	@mkdir -p $(SYN_BUILD)
 	@{ echo rtl/pnp_pkg.sv; ls rtl/pnp_*_pkg.sv; ls rtl/pnp_*.sv | grep -v '_pkg\.sv$$'; } > $(SYN_FILES)
 
-# Full-size design at the slow corner with the macros; fails on negative slack
+# Full-size design at the slow corner with the macros. Each unit is built apart
+# and the whole is timed across the unit borders, because a flat build of the
+# full design does not fit the memory of a workstation. Fails on negative slack.
 synth: syn-files
-	@echo "synth: pnp_top into $(SYN_BUILD)/pnp_top"
-	$(SYNTH_CMD) pnp_top $(SYN_BUILD)/pnp_top $(SYN_SDC) $(SYN_FILES) $(SYN_THREADS) $(SYN_MEMORY_MAX_BITS)
+	@echo "synth: pnp_top into $(SYN_BUILD)/pnp_top, units built apart"
+	$(SYNTH_CMD) pnp_top $(SYN_BUILD)/pnp_top $(SYN_SDC) $(SYN_FILES) $(SYN_THREADS) \
+		$(SYN_MEMORY_MAX_BITS) "$(SYN_UNITS)"
 
 # Each unit alone from the same constraints; every unit runs, then any failure fails
 synth-units: syn-files
@@ -28,7 +31,7 @@ synth-units: syn-files
 		echo "synth-units: $$unit"; \
 		$(SYNTH_CMD) $$unit $(SYN_BUILD)/$$unit $(SYN_SDC) $(SYN_FILES) $(SYN_THREADS) \
 			$(SYN_MEMORY_MAX_BITS) > $(SYN_BUILD)/$$unit.log 2>&1 || failed="$$failed $$unit"; \
-		tail -n 3 $(SYN_BUILD)/$$unit.log | grep '^synthesis:' || echo "synth-units: $$unit stopped, see $(SYN_BUILD)/$$unit.log"; \
+		grep '^synthesis:' $(SYN_BUILD)/$$unit.log || echo "synth-units: $$unit stopped, see $(SYN_BUILD)/$$unit.log"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "synth-units: failed:$$failed"; exit 1; fi
 
