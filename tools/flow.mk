@@ -8,8 +8,9 @@ SIM_CMD = poppy sim -f {filelist} --top {top} --seed {seed} --two-state=random:{
 ELAB_CMD = gatesyn lint --top pnp_top --rules chip --no-latches -f
 
 # Synthesis of one block at the slow corner. Words: top, output folder, SDC,
-# file list, threads, largest memory built from registers.
-SYNTH_CMD = gatesyn tools/synth.tcl
+# file list, threads, largest memory built from registers, and the modules
+# built apart, as one word (none for a flat build).
+SYNTH_CMD = tools/synth.sh
 
 # Layout: the stock OpenROAD-flow-scripts, steps run by laypnr. The hook in
 # pnr_load.tcl, which every step sources after its constraints, has the virtual

@@ -44,6 +44,18 @@ for corner in WC BC; do
   grep -q "^Corner: $corner" "$reports/6_finish.rpt" || fail "corner $corner is missing from the final report"
 done
 
+# Setup and hold at each corner
+corners=$(LAYOUT_RESULTS=$results PLATFORM_DIR=$FLOW_HOME/platforms/asap7 \
+  laypnr -exit "$(dirname "$0")/pnr_corners.tcl" 2>&1 | sed -n 's/^pnr_corners: //p')
+for corner in WC BC; do
+  line=$(grep "^$corner " <<<"$corners")
+  if [ -z "$line" ]; then
+    fail "no timing at corner $corner"
+  else
+    echo "pnr_check: $unit corner $line"
+  fi
+done
+
 # Opens and dead ends by metal
 wiring=$(LAYOUT_ODB=$results/6_final.odb laypnr -exit "$(dirname "$0")/pnr_wiring.tcl" 2>&1 | grep '^pnr_wiring:')
 faults=$(sed -n 's/^pnr_wiring: \([0-9]*\) faults$/\1/p' <<<"$wiring")

@@ -1,9 +1,11 @@
 # Synthesis of one block for ASAP7 at the slow corner
 #
-# gatesyn tools/synth.tcl TOP OUT_DIR SDC FILE_LIST THREADS MEMORY_MAX_BITS
-# Writes OUT_DIR/TOP.v, the reports beside it and the stages for eqcheck.
+# gatesyn tools/synth.tcl TOP OUT_DIR SDC FILE_LIST THREADS MEMORY_MAX_BITS [KEPT_MODULES]
+# Writes OUT_DIR/TOP.v and the reports beside it. KEPT_MODULES, a list in one
+# word, are built apart with the ports of their text and timed together with the
+# rest. Without it the block is built flat, with the stages for eqcheck.
 
-lassign $argv top out_dir sdc file_list threads memory_max_bits
+lassign $argv top out_dir sdc file_list threads memory_max_bits kept_modules
 set platform $env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
 set macros {fakeram_256x128 fakeram_256x64 fakeram7_256x256 fakeram7_64x256
@@ -43,6 +45,9 @@ foreach line [split [read $handle] "\n"] {
   }
 }
 close $handle
+if {$kept_modules ne ""} {
+  set_keep_hierarchy -ports {*}$kept_modules
+}
 read_rtl -top $top -define PNP_ASAP7_MACROS -ignore_assertions {*}$sources
 set_design_rules -same_polarity -no_loops
 set_memory_limit $memory_max_bits
@@ -50,9 +55,16 @@ set_reset_inputs i_rst_n
 
 # Constrain, build and report
 read_sdc $sdc
-synthesize -stages $out_dir/stages
+if {$kept_modules eq ""} {
+  synthesize -stages $out_dir/stages
+} else {
+  synthesize
+}
 report_results > $out_dir/results.txt
 report_cell_usage > $out_dir/cells.txt
+if {$kept_modules ne ""} {
+  report_borders > $out_dir/borders.txt
+}
 report_memories > $out_dir/memories.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_checks -path_count 20 -format end > $out_dir/endpoints.txt
@@ -83,8 +95,57 @@ regexp -line {^area ([0-9.]+)$} $results -> area
 set summary "$top cells $cells area $area slack $estimate_slack unbuffered_slack $ideal_slack"
 set handle [open $out_dir/summary.txt w]
 puts $handle $summary
-close $handle
 puts "synthesis: $summary"
+
+# Give each kept module its cells, its area with macros, and the worst slack of
+# the estimate's paths that run through it
+if {$kept_modules ne ""} {
+  set module_cells [dict create]
+  set module_area [dict create]
+  set module_slack [dict create]
+  set handle_cells [open $out_dir/cells.txt r]
+  set module ""
+  foreach line [split [read $handle_cells] "\n"] {
+    if {[regexp {^=== (\S+) ===$} $line -> module]} {
+      continue
+    }
+    if {$module ne "" && ![dict exists $module_cells $module] &&
+        [regexp {^\s+([0-9]+)\s+([0-9.]+) cells$} $line -> count size]} {
+      dict set module_cells $module $count
+      dict set module_area $module $size
+    }
+  }
+  close $handle_cells
+  set handle_estimate [open $out_dir/estimate.txt r]
+  set module ""
+  foreach line [split [read $handle_estimate] "\n"] {
+    regexp {^Module (\S+): period} $line -> module
+    if {[regexp {^Path from .* slack (-?[0-9.]+)$} $line -> slack]} {
+      if {![dict exists $module_slack $module] || $slack < [dict get $module_slack $module]} {
+        dict set module_slack $module $slack
+      }
+    }
+  }
+  close $handle_estimate
+  foreach module $kept_modules {
+    foreach {name table} [list cells $module_cells area $module_area] {
+      if {![dict exists $table $module]} {
+        puts "synthesis: no $name for the kept module $module"
+        close $handle
+        exit 1
+      }
+    }
+    set slack none
+    if {[dict exists $module_slack $module]} {
+      set slack [dict get $module_slack $module]
+    }
+    set line "unit $module cells [dict get $module_cells $module] area\
+      [dict get $module_area $module] slack $slack"
+    puts $handle $line
+    puts "synthesis: $line"
+  }
+}
+close $handle
 if {$estimate_slack eq ""} {
   puts "synthesis: $top has no timed path in the estimate"
   exit 1
