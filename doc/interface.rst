@@ -1019,9 +1019,11 @@ takes 256 array cycles per pass, the same as the drain of its 256 pixels, so
 F(2x2) and direct 3x3 layers never wait on the drain. A four-pixel FP16 drain
 would need four times the FP32 output-transform and post-processing
 hardware. FP16 1x1 and matrix multiply layers with fewer than four input
-blocks, and F(4x4) layers with one input block, wait on the drain. A change
-of format between consecutive layers lets the array empty first, which costs
-about ten cycles.
+blocks, and F(4x4) layers with one input block, wait on the drain. At a change
+of format between consecutive layers the first step of the new format waits
+until the array is empty, and after FP16 steps also until the accumulator's
+FP16 updates, which take four cycles longer than INT8 ones, have finished.
+This costs about 10 cycles from INT8 to FP16 and 14 from FP16 to INT8.
 
 AXI4 master
 -----------

@@ -2,6 +2,7 @@
 
 module pnp_acc
   import pnp_pkg::*;
+  import pnp_fp_pkg::*;
   import pnp_acc_pkg::*;
 (
     input  logic   i_clk,
@@ -48,7 +49,13 @@ module pnp_acc
     logic [OY_W-1:0] oy;
   } upd_t;
 
-  // Step pipeline: read, capture, add, write (INT8 writes in t3, FP32 in t4)
+  // FP32 updates: a quarter of the row a cycle through shared adders
+  localparam int unsigned QUARTERS = FP_STEP_CYCLES;
+  localparam int unsigned QUARTER_GROUPS = GROUPS / QUARTERS;
+  typedef logic [QUARTER_GROUPS-1:0][LANES-1:0][31:0] fp_quarter_t;
+
+  // Step pipeline: read, capture, add, write (INT8 writes in t3). FP32 quarter q
+  // enters the adders in t1 + q and is written in t4 + q.
   logic step_work;
   upd_t t0_step;
   logic t1_valid_r;
@@ -65,12 +72,20 @@ module pnp_acc
   logic t3_work_r;
   upd_t t3_step_r;
   acc_row_t t3_sum_r;
-  logic t4_valid_r;
-  logic t4_work_r;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only FP16 steps reach t4
   upd_t t4_step_r;
+  // verilator lint_on UNUSEDSIGNAL
   acc_row_t t2_sum;
   acc_row_t t1_old;
-  logic [GROUPS-1:0][LANES-1:0][31:0] fp_sum;
+  logic [QUARTERS-1:0] add_work_r;
+  logic [QUARTERS-1:0][BUFFERS-1:0] add_take_r;
+  logic [QUARTERS-1:0] add_fresh_r;
+  logic [QUARTERS-1:0] write_valid_r;
+  logic [QUARTERS-1:0] write_work_r;
+  fp_quarter_t add_old;
+  fp_quarter_t add_psum;
+  fp_quarter_t fp_sum;
   logic int_write;
   logic fp_write;
   logic write_buffer;
@@ -81,7 +96,8 @@ module pnp_acc
   // RAM ports per buffer
   logic [BUFFERS-1:0] ram_re;
   logic [BUFFERS-1:0][ROW_AW-1:0] ram_raddr;
-  logic [BUFFERS-1:0] ram_we;
+  logic [BUFFERS-1:0][GROUPS-1:0] ram_we;
+  logic [BUFFERS-1:0] meta_we;
   acc_row_t ram_rdata[BUFFERS];
   logic [BUFFERS-1:0][META_W-1:0] meta_rdata;
 
@@ -189,8 +205,6 @@ module pnp_acc
       t2_work_r  <= 1'b0;
       t3_valid_r <= 1'b0;
       t3_work_r  <= 1'b0;
-      t4_valid_r <= 1'b0;
-      t4_work_r  <= 1'b0;
     end else if (i_clear) begin
       t1_valid_r <= 1'b0;
       t1_work_r  <= 1'b0;
@@ -198,8 +212,6 @@ module pnp_acc
       t2_work_r  <= 1'b0;
       t3_valid_r <= 1'b0;
       t3_work_r  <= 1'b0;
-      t4_valid_r <= 1'b0;
-      t4_work_r  <= 1'b0;
     end else begin
       t1_valid_r <= i_p_valid;
       t1_work_r  <= step_work;
@@ -207,8 +219,6 @@ module pnp_acc
       t2_work_r  <= t1_work_r;
       t3_valid_r <= t2_valid_r;
       t3_work_r  <= t2_work_r;
-      t4_valid_r <= t3_valid_r;
-      t4_work_r  <= t3_work_r;
     end
   end
 
@@ -235,21 +245,14 @@ module pnp_acc
     if (t2_work_r && !t2_step_r.fp16) begin
       t3_sum_r <= t2_sum;
     end
-    if (t3_valid_r) begin
+    if (t3_valid_r && t3_step_r.fp16) begin
       t4_step_r <= t3_step_r;
     end
   end
 
-  // Replace the old row of a writing step by zero, -0 in FP32
-  // The add flag selects thousands of bits, so it is decoded with the buffer
-  // select a stage early and leaves the adder stage a plain add. FP32 -0 is
-  // the identity of the IEEE addition, so a write keeps a -0 sum.
+  // Replace the old row of a writing INT8 step by zero
   always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
-      for (int l = 0; l < LANES; l++) begin
-        t1_old[g][l] = {{(ACC_W - 32) {1'b0}}, t1_step_r.fp16, 31'd0};
-      end
-    end
+    t1_old = '0;
     for (int b = 0; b < BUFFERS; b++) begin
       if (t1_take_r[b]) begin
         t1_old = ram_rdata[b];
@@ -266,35 +269,91 @@ module pnp_acc
     end
   end
 
-  // Add in FP32 straight from the read data, one rounding per update
-  for (genvar g = 0; g < GROUPS; g++) begin : g_fp_group
+  // Decode the quarter and the write-or-add choice into one-hot selects
+  // The selects come from registers, so each adder input is a plain AND-OR of
+  // the read data. The read data holds from t1 to t4 because no other read
+  // reaches a buffer while it takes steps, and the next FP16 step reads no
+  // earlier than t4.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      add_work_r <= '0;
+      add_take_r <= '0;
+      add_fresh_r <= '0;
+      write_valid_r <= '0;
+      write_work_r <= '0;
+    end else if (i_clear) begin
+      add_work_r <= '0;
+      add_take_r <= '0;
+      add_fresh_r <= '0;
+      write_valid_r <= '0;
+      write_work_r <= '0;
+    end else begin
+      add_work_r <= {add_work_r[QUARTERS-2:0], step_work & i_p_step.fp16};
+      write_valid_r <= {write_valid_r[QUARTERS-2:0], t3_valid_r & t3_step_r.fp16};
+      write_work_r <= {write_work_r[QUARTERS-2:0], t3_work_r & t3_step_r.fp16};
+      for (int b = 0; b < BUFFERS; b++) begin
+        add_take_r[0][b] <= step_work & i_p_step.fp16 & i_p_step.add & (i_p_step.buffer == 1'(b));
+      end
+      add_fresh_r[0] <= step_work & i_p_step.fp16 & ~i_p_step.add;
+      for (int q = 1; q < QUARTERS; q++) begin
+        add_take_r[q]  <= add_take_r[q-1];
+        add_fresh_r[q] <= add_fresh_r[q-1];
+      end
+    end
+  end
+
+  // Select the quarter of the old row and of the sums
+  // A writing step adds its sums to -0, the identity of the IEEE addition, so
+  // a -0 sum is kept and every update is rounded once.
+  always_comb begin
+    for (int k = 0; k < QUARTER_GROUPS; k++) begin
+      for (int l = 0; l < LANES; l++) begin
+        add_old[k][l]  = '0;
+        add_psum[k][l] = '0;
+        for (int q = 0; q < QUARTERS; q++) begin
+          add_old[k][l][31] = add_old[k][l][31] | add_fresh_r[q];
+          for (int b = 0; b < BUFFERS; b++) begin
+            add_old[k][l] = add_old[k][l] |
+                ({32{add_take_r[q][b]}} & ram_rdata[b][QUARTER_GROUPS*q+k][l][31:0]);
+          end
+          add_psum[k][l] = add_psum[k][l] |
+              ({32{add_work_r[q]}} & t1_psum_r[QUARTER_GROUPS*q+k][l]);
+        end
+      end
+    end
+  end
+
+  // Add in FP32, one rounding per update
+  for (genvar k = 0; k < QUARTER_GROUPS; k++) begin : g_fp_group
     for (genvar l = 0; l < LANES; l++) begin : g_fp_lane
       pnp_fp_add u_add (
           .i_clk(i_clk),
           .i_en (1'b1),
-          .i_a  (t1_old[g][l][31:0]),
-          .i_b  (t1_psum_r[g][l]),
-          .o_sum(fp_sum[g][l])
+          .i_a  (add_old[k][l]),
+          .i_b  (add_psum[k][l]),
+          .o_sum(fp_sum[k][l])
       );
     end
   end
 
-  // Write INT8 sums in t3 and FP32 sums in t4; formats never share the pipeline
+  // Write INT8 rows in t3 and each FP32 quarter as it leaves the adders
+  // The t4 step register holds an FP16 step through its four writes, because
+  // the next FP16 step reaches t3 no earlier than the last of them.
   assign int_write = t3_work_r & ~t3_step_r.fp16;
-  assign fp_write  = t4_work_r & t4_step_r.fp16;
+  assign fp_write  = write_work_r != '0;
 
   always_comb begin
     write_buffer = t3_step_r.buffer;
     write_row = t3_step_r.row;
-    write_data = t3_sum_r;
     write_meta = {t3_step_r.ox, t3_step_r.oy};
+    write_data = t3_sum_r;
     if (fp_write) begin
       write_buffer = t4_step_r.buffer;
       write_row = t4_step_r.row;
       write_meta = {t4_step_r.ox, t4_step_r.oy};
       for (int g = 0; g < GROUPS; g++) begin
         for (int l = 0; l < LANES; l++) begin
-          write_data[g][l] = ACC_W'(fp_sum[g][l]);
+          write_data[g][l] = ACC_W'(fp_sum[g%QUARTER_GROUPS][l]);
         end
       end
     end
@@ -305,7 +364,10 @@ module pnp_acc
     for (int b = 0; b < BUFFERS; b++) begin
       ram_re[b] = 1'b0;
       ram_raddr[b] = drain_row;
-      ram_we[b] = (int_write | fp_write) & (write_buffer == 1'(b));
+      meta_we[b] = (int_write | write_work_r[0]) & (write_buffer == 1'(b));
+      for (int g = 0; g < GROUPS; g++) begin
+        ram_we[b][g] = (int_write | write_work_r[g/QUARTER_GROUPS]) & (write_buffer == 1'(b));
+      end
       if (step_work && i_p_step.buffer == 1'(b)) begin
         ram_re[b] = 1'b1;
         ram_raddr[b] = i_p_step.row;
@@ -326,7 +388,7 @@ module pnp_acc
           .i_re(ram_re[b]),
           .i_raddr(ram_raddr[b]),
           .o_rdata(ram_rdata[b][g]),
-          .i_we(ram_we[b]),
+          .i_we(ram_we[b][g]),
           .i_waddr(write_row),
           .i_wdata(write_data[g])
       );
@@ -340,7 +402,7 @@ module pnp_acc
         .i_re(ram_re[b]),
         .i_raddr(ram_raddr[b]),
         .o_rdata(meta_rdata[b]),
-        .i_we(ram_we[b]),
+        .i_we(meta_we[b]),
         .i_waddr(write_row),
         .i_wdata(write_meta)
     );
@@ -398,7 +460,7 @@ module pnp_acc
     end else begin
       for (int b = 0; b < BUFFERS; b++) begin
         if (t3_valid_r && t3_step_r.acc_last && !t3_step_r.fp16 && t3_step_r.buffer == 1'(b) ||
-            t4_valid_r && t4_step_r.acc_last && t4_step_r.fp16 && t4_step_r.buffer == 1'(b)) begin
+            write_valid_r[QUARTERS-1] && t4_step_r.acc_last && t4_step_r.buffer == 1'(b)) begin
           full_r[b] <= 1'b1;
         end else if (drain_rd_last && drain_buf_r == 1'(b)) begin
           full_r[b] <= 1'b0;
@@ -669,7 +731,7 @@ module pnp_acc
 
   // Queued jobs of unfinished accumulations and completed buffers without a
   // job do not count as busy, so an abort can reach idle and clear them.
-  assign o_idle = ~t1_valid_r & ~t2_valid_r & ~t3_valid_r & ~t4_valid_r & ~job_start
+  assign o_idle = ~t1_valid_r & ~t2_valid_r & ~t3_valid_r & (write_valid_r == '0) & ~job_start
       & ~drain_active_r & ~d1_valid_r & (rowq_count_r == '0) & ~x1_valid_r & ~x2_valid_r & ~fpx_busy;
 
 `ifndef SYNTHESIS
@@ -714,7 +776,7 @@ module pnp_acc
       !(t1_work_r && t1_step_r.buffer == i_p_step.buffer && t1_step_r.row == i_p_step.row) &&
       !(t2_work_r && t2_step_r.buffer == i_p_step.buffer && t2_step_r.row == i_p_step.row) &&
       !(t3_work_r && t3_step_r.buffer == i_p_step.buffer && t3_step_r.row == i_p_step.row) &&
-      !(t4_work_r && t4_step_r.fp16 && t4_step_r.buffer == i_p_step.buffer &&
+      !(write_work_r != '0 && t4_step_r.buffer == i_p_step.buffer &&
         t4_step_r.row == i_p_step.row);
   endproperty
   a_row_hazard :
@@ -735,17 +797,43 @@ module pnp_acc
   a_drain_written :
   assert property (p_drain_written);
 
-  // INT8 and FP16 steps never share the update pipeline
+  // INT8 and FP16 steps never share the update pipeline, which an FP16 step
+  // holds until its last quarter is written
   assign pipe_int = (t1_valid_r & ~t1_step_r.fp16) | (t2_valid_r & ~t2_step_r.fp16) |
       (t3_valid_r & ~t3_step_r.fp16);
   assign pipe_fp = (t1_valid_r & t1_step_r.fp16) | (t2_valid_r & t2_step_r.fp16) |
-      (t3_valid_r & t3_step_r.fp16) | (t4_valid_r & t4_step_r.fp16);
+      (t3_valid_r & t3_step_r.fp16) | (write_valid_r != '0);
 
   property p_one_format;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear) !(pipe_int && pipe_fp);
   endproperty
   a_one_format :
   assert property (p_one_format);
+
+  // The adders see one quarter a cycle, and the old row holds until the last
+  property p_one_quarter;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear) $onehot0(
+        add_work_r
+    ) && $onehot0(
+        write_work_r
+    ) && !(int_write && fp_write);
+  endproperty
+  a_one_quarter :
+  assert property (p_one_quarter);
+
+  property p_old_row_held;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    (add_work_r[QUARTERS-2:0] != '0) |-> !ram_re[add_work_r[0] ? t1_step_r.buffer :
+        (add_work_r[1] ? t2_step_r.buffer : t3_step_r.buffer)];
+  endproperty
+  a_old_row_held :
+  assert property (p_old_row_held);
+
+  // Quarter q leaves the adders in t4 + q
+  initial begin
+    assert (FP_ADD_LAT == 3 && GROUPS % QUARTERS == 0)
+    else $error("pnp_acc: the FP32 update expects a three-cycle adder and whole quarters");
+  end
 
   // FP16 steps arrive at most one per FP_STEP_CYCLES cycles
   property p_fp_step_rate;

@@ -62,6 +62,9 @@ package pnp_pkg;
   localparam int unsigned MAC_LAT = 3;
   localparam int unsigned MAC_LAT_FP = 8;
 
+  // An FP16 update holds the accumulator this many cycles longer than an INT8 one
+  localparam int unsigned ACC_FP_TAIL = 4;
+
   // An FP16 step occupies the array for this many cycles
   localparam int unsigned FP_STEP_CYCLES = 4;
 

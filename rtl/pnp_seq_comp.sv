@@ -39,7 +39,7 @@ module pnp_seq_comp
   // A step reaches the array this many cycles after its retire
   localparam int unsigned RETIRE_LEAD = 1;
   localparam int unsigned FLUSH_INT8 = RETIRE_LEAD + MAC_LAT;
-  localparam int unsigned FLUSH_FP16 = RETIRE_LEAD + MAC_LAT_FP;
+  localparam int unsigned FLUSH_FP16 = RETIRE_LEAD + MAC_LAT_FP + ACC_FP_TAIL;
   localparam int unsigned FLUSH_W = $clog2(FLUSH_FP16 + 1);
   localparam int unsigned GAP_W = $clog2(FP_STEP_CYCLES);
 

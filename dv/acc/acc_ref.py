@@ -473,9 +473,9 @@ def plan(profile, rng, number):
     return mode, fp16, tiles, blocks
 
 
-def build(name, out, tag):
+def build(name, out, tag, data_seed=None):
     profile, seed, count = VECTOR_SETS[name]
-    rng = np.random.default_rng(seed)
+    rng = np.random.default_rng(seed if data_seed is None else data_seed)
     builder = Builder(rng)
     for n in range(count):
         mode, fp16, tiles, blocks = plan(profile, rng, n)
@@ -487,8 +487,9 @@ def build(name, out, tag):
         handle.write("\n".join(builder.stim + ["E"]) + "\n")
     with open(beats, "w") as handle:
         handle.write("\n".join(builder.beats + ["E"]) + "\n")
-    print(f"{name}: {count} accumulations, {builder.fp_steps} FP16 and {builder.int_steps} INT8 steps, "
-          f"{len(builder.beats) // 2} beats")
+    used = seed if data_seed is None else data_seed
+    print(f"{name}: data seed {used}, {count} accumulations, {builder.fp_steps} FP16 and "
+          f"{builder.int_steps} INT8 steps, {len(builder.beats) // 2} beats")
     print(f"{name}: FP32 outputs " + ", ".join(f"{k} {v}" for k, v in sorted(builder.kinds.items())))
 
 
@@ -496,6 +497,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", required=True)
     parser.add_argument("--tag", default="", help="added to the file names, so that runs never share files")
+    parser.add_argument("--seed", type=int, help="data seed in place of the vector set's own")
     parser.add_argument("names", nargs="*", help="vector sets (default: all)")
     opts = parser.parse_args()
     os.makedirs(opts.out, exist_ok=True)
@@ -505,7 +507,7 @@ def main():
         print(f"acc_ref: FAILED, {failures} self-check mismatches")
         return 1
     for name in opts.names or sorted(VECTOR_SETS):
-        build(name, opts.out, opts.tag)
+        build(name, opts.out, opts.tag, opts.seed)
     return 0
 
 

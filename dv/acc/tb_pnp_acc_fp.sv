@@ -6,9 +6,12 @@ module tb_pnp_acc_fp;
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned WORDS = GROUPS * LANES;
 
-  // Cycles from the last step of one format to the first of the other, as
-  // the array leaves them when it empties at a format change
-  localparam int unsigned FP_TO_INT_GAP = MAC_LAT + 1;
+  // Cycles from the last step of one format to the first of the other at the
+  // accumulator. After the last FP16 step the sequencer waits out the array
+  // and releases the INT8 step two cycles later, and the input transform
+  // takes at least seven cycles to pass it to the array; +fp_to_int_gap sets
+  // a tighter spacing.
+  localparam int unsigned FP_TO_INT_GAP = 9 + MAC_LAT;
   localparam int unsigned INT_TO_FP_GAP = MAC_LAT_FP + 1;
 
   typedef struct {
@@ -55,6 +58,7 @@ module tb_pnp_acc_fp;
   longint cycle = 0;
   int stall_pct;
   int gap_pct;
+  int fp_to_int_gap;
   bit check_rate;
   string vectors;
   string vector_dir;
@@ -282,7 +286,7 @@ module tb_pnp_acc_fp;
       spacing = 1;
       if (step_q.size() > 0 && have_last) begin
         if (last_fp16 != step_q[0].step.fp16) begin
-          spacing = last_fp16 ? FP_TO_INT_GAP : INT_TO_FP_GAP;
+          spacing = last_fp16 ? fp_to_int_gap : INT_TO_FP_GAP;
         end else if (last_fp16) begin
           spacing = FP_STEP_CYCLES;
         end
@@ -437,16 +441,21 @@ module tb_pnp_acc_fp;
     if (!$value$plusargs("vector_dir=%s", vector_dir)) vector_dir = "build/acc";
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 30;
     if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 10;
+    if (!$value$plusargs("fp_to_int_gap=%d", fp_to_int_gap)) fp_to_int_gap = FP_TO_INT_GAP;
     check_rate = $test$plusargs("check_rate");
     // Let the reference write this run's vectors under a name of its own
     begin
       string tag;
       string command;
       int status;
+      int data_seed;
       tag = $sformatf("%08x", $urandom);
       vector_base = {vector_dir, "/", vectors, ".", tag};
       command =
           $sformatf("python3 dv/acc/acc_ref.py --out %s --tag %s %s", vector_dir, tag, vectors);
+      if ($value$plusargs("data_seed=%d", data_seed)) begin
+        command = $sformatf("%s --seed %0d", command, data_seed);
+      end
       $display("running the reference: %s", command);
       status = $system(command);
       if (status != 0) begin
@@ -458,8 +467,9 @@ module tb_pnp_acc_fp;
     if (errors == 0) read_stim({vector_base, ".stim"});
     if (errors == 0) read_beats({vector_base, ".beats"});
     $display(
-        "accumulator FP16 test %s: %0d accumulations, %0d steps, %0d beats, stall %0d%%, gaps %0d%%",
-        vectors, accums.size(), steps_all.size(), expect_q.size(), stall_pct, gap_pct);
+        "accumulator FP16 test %s: %0d accumulations, %0d steps, %0d beats, stall %0d%%, gaps %0d%%, FP16 to INT8 spacing %0d",
+        vectors, accums.size(), steps_all.size(), expect_q.size(), stall_pct, gap_pct,
+        fp_to_int_gap);
     rst_n = 1'b0;
     buf_free = 2'b11;
     repeat (4) @(posedge clk);
