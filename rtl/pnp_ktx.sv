@@ -47,6 +47,7 @@ module pnp_ktx
   logic rd_last;
 
   logic [WBUF_RD_LAT-1:0] tag_valid_r;
+  logic [WBUF_RD_LAT-1:0] tag_live_r;
   logic [WBUF_RD_LAT-1:0] tag_slot_r;
   logic [WBUF_RD_LAT-1:0] tag_last_r;
   chunk_t [WBUF_RD_LAT-1:0] tag_chunk_r;
@@ -72,6 +73,25 @@ module pnp_ktx
   logic sum_buf;
   logic set_busy;
   logic sum_busy;
+  logic sum_zero;
+  logic pass_fp16;
+  logic int8_valid;
+  logic int8_start;
+  logic int8_done;
+  logic int8_empty;
+  logic fp_valid;
+  logic fp_start;
+  logic fp_done;
+  logic fp_empty;
+  logic fp_out_valid;
+  logic [3:0] fp_group;
+  logic fp_all;
+  logic fp_last;
+  wset_t fp_data;
+  logic fp_sum_clear;
+  logic fp_sum_last;
+  logic fp_buffer;
+  logic fp_ready;
 
   // Take a request when the next staging slot is free
   assign rd_last = (rd_chunk_r == rd_chunks_r - chunk_t'(1));
@@ -99,7 +119,7 @@ module pnp_ktx
       rd_half_r   <= i_kreq.half;
       rd_word_r   <= i_kreq.word;
       rd_chunk_r  <= '0;
-      rd_chunks_r <= block_chunks(i_kreq.mode);
+      rd_chunks_r <= block_chunks(i_kreq.mode, i_kreq.fp16);
     end else if (rd_busy_r) begin
       rd_word_r  <= rd_word_r + word_addr_t'(2);
       rd_chunk_r <= rd_chunk_r + chunk_t'(1);
@@ -109,12 +129,21 @@ module pnp_ktx
   assign o_wbr_valid = rd_busy_r;
   assign o_wbr_addr  = {rd_half_r, rd_word_r};
 
-  // Follow each read to its return
+  // Follow each read to its return. The weight buffer still returns reads issued
+  // before a clear, so a clear drops them here instead of forgetting them.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n) begin
       tag_valid_r <= '0;
     end else begin
       tag_valid_r <= {tag_valid_r[WBUF_RD_LAT-2:0], rd_busy_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      tag_live_r <= '0;
+    end else begin
+      tag_live_r <= {tag_live_r[WBUF_RD_LAT-2:0], rd_busy_r};
     end
   end
 
@@ -124,7 +153,7 @@ module pnp_ktx
     tag_chunk_r <= {tag_chunk_r[WBUF_RD_LAT-2:0], rd_chunk_r};
   end
 
-  assign ret_valid = tag_valid_r[WBUF_RD_LAT-1];
+  assign ret_valid = tag_live_r[WBUF_RD_LAT-1];
   assign ret_slot  = tag_slot_r[WBUF_RD_LAT-1];
   assign ret_last  = tag_last_r[WBUF_RD_LAT-1];
   assign ret_chunk = tag_chunk_r[WBUF_RD_LAT-1];
@@ -139,7 +168,9 @@ module pnp_ktx
       end
       if (accept && (alloc_r == s[0])) begin
         slot_pass_r[s].mode <= i_kreq.mode;
+        slot_pass_r[s].fp16 <= i_kreq.fp16;
         slot_pass_r[s].tap <= i_kreq.tap;
+        slot_pass_r[s].round <= i_kreq.round;
         slot_pass_r[s].in_mask <= i_kreq.in_mask;
         slot_pass_r[s].sum_clear <= i_kreq.sum_clear;
         slot_pass_r[s].sum_last <= i_kreq.sum_last;
@@ -186,27 +217,67 @@ module pnp_ktx
     end
   end
 
+  // Start a pass of the other format only after the last one has left its builder
+  assign pass_fp16  = slot_pass_r[write_ptr_r].fp16;
+  assign int8_valid = slot_ready_r[write_ptr_r] && !pass_fp16 && fp_empty;
+  assign fp_valid   = slot_ready_r[write_ptr_r] && pass_fp16 && int8_empty;
+  assign pass_start = int8_start || fp_start;
+  assign pass_done  = int8_done || fp_done;
+
   pnp_ktx_set u_set (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_pass_valid  (int8_valid),
+      .i_pass        (slot_pass_r[write_ptr_r]),
+      .i_raw         (slot_raw_r[write_ptr_r]),
+      .i_sum_room    (sum_room),
+      .i_fp_valid    (fp_out_valid),
+      .i_fp_group    (fp_group),
+      .i_fp_all      (fp_all),
+      .i_fp_last     (fp_last),
+      .i_fp_data     (fp_data),
+      .i_fp_sum_clear(fp_sum_clear),
+      .i_fp_sum_last (fp_sum_last),
+      .i_fp_buffer   (fp_buffer),
+      .o_fp_ready    (fp_ready),
+      .o_pass_start  (int8_start),
+      .o_pass_done   (int8_done),
+      .o_wset_valid  (o_wset_valid),
+      .o_wset_group  (o_wset_group),
+      .o_wset_all    (o_wset_all),
+      .o_wset_data   (o_wset_data),
+      .i_swapped     (i_swapped),
+      .o_kset_full   (o_kset_full),
+      .o_sum_valid   (sum_valid),
+      .o_sum_clear   (sum_clear),
+      .o_sum_last    (sum_last),
+      .o_sum_buf     (sum_buf),
+      .o_sum_zero    (sum_zero),
+      .i_clear       (i_clear),
+      .o_busy        (set_busy),
+      .o_empty       (int8_empty)
+  );
+
+  pnp_ktx_fp u_fp (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_pass_valid(slot_ready_r[write_ptr_r]),
+      .i_pass_valid(fp_valid),
       .i_pass      (slot_pass_r[write_ptr_r]),
       .i_raw       (slot_raw_r[write_ptr_r]),
       .i_sum_room  (sum_room),
-      .o_pass_start(pass_start),
-      .o_pass_done (pass_done),
-      .o_wset_valid(o_wset_valid),
-      .o_wset_group(o_wset_group),
-      .o_wset_all  (o_wset_all),
-      .o_wset_data (o_wset_data),
-      .i_swapped   (i_swapped),
-      .o_kset_full (o_kset_full),
-      .o_sum_valid (sum_valid),
-      .o_sum_clear (sum_clear),
-      .o_sum_last  (sum_last),
-      .o_sum_buf   (sum_buf),
+      .o_pass_start(fp_start),
+      .o_pass_done (fp_done),
+      .o_valid     (fp_out_valid),
+      .o_group     (fp_group),
+      .o_all       (fp_all),
+      .o_last      (fp_last),
+      .o_data      (fp_data),
+      .o_sum_clear (fp_sum_clear),
+      .o_sum_last  (fp_sum_last),
+      .o_buffer    (fp_buffer),
+      .i_ready     (fp_ready),
       .i_clear     (i_clear),
-      .o_busy      (set_busy)
+      .o_empty     (fp_empty)
   );
 
   pnp_ktx_sum #(
@@ -216,6 +287,7 @@ module pnp_ktx
       .i_rst_n     (i_rst_n),
       .i_valid     (sum_valid),
       .i_set       (o_wset_data),
+      .i_zero      (sum_zero),
       .i_sum_clear (sum_clear),
       .i_sum_last  (sum_last),
       .i_buffer    (sum_buf),
@@ -228,12 +300,12 @@ module pnp_ktx
   );
 
   // Idle once only a swap or a sum handshake can move anything
-  assign o_idle = !rd_busy_r && !(|tag_valid_r) && !(|(slot_busy_r & ~slot_ready_r)) && !set_busy
-      && !sum_busy;
+  assign o_idle = !rd_busy_r && !(|tag_live_r) && !(|(slot_busy_r & ~slot_ready_r)) && !set_busy
+      && !sum_busy && (fp_empty || (fp_out_valid && !fp_ready));
 
-  // Round and the depthwise lane select are not used by the INT8 sets
+  // The depthwise lane select is not needed: a depthwise set is built whole
   logic unused_kreq;
-  assign unused_kreq = ^{i_kreq.round, i_kreq.dw_lane};
+  assign unused_kreq = ^i_kreq.dw_lane;
 
   // Assertions
   a_kreq_held :
@@ -242,14 +314,14 @@ module pnp_ktx
       i_kreq
   ));
 
-  a_int8_only :
+  a_wino4_fp16 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_kreq_valid |-> !i_kreq.fp16 && (i_kreq.mode != MODE_WINO4));
+      i_kreq_valid && (i_kreq.mode == MODE_WINO4) |-> i_kreq.fp16 && (i_kreq.round <= 2'd2));
 
   a_known_mode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_kreq_valid |-> i_kreq.mode inside {MODE_DIRECT, MODE_WINO2, MODE_DW, MODE_CONV1,
-      MODE_MATMUL});
+      i_kreq_valid |-> i_kreq.mode inside {MODE_DIRECT, MODE_WINO2, MODE_WINO4, MODE_DW,
+      MODE_CONV1, MODE_MATMUL});
 
   a_tap_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -259,7 +331,7 @@ module pnp_ktx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !slot_busy_r[alloc_r]);
 
   a_read_return :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ret_valid == i_wbr_rvalid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_valid_r[WBUF_RD_LAT-1] == i_wbr_rvalid);
 
   a_pending_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r <= pending_t'(WSUM_DEPTH));

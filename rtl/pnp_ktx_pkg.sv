@@ -5,8 +5,9 @@ package pnp_ktx_pkg;
 
   // Raw pair block as read from the weight buffer, two words a cycle
   localparam int unsigned TAPS = 9;
+  localparam int unsigned KERNELS = LANES * LANES;
   localparam int unsigned CHUNK_BYTES = 2 * WBUF_WW / 8;
-  localparam int unsigned RAW_CHUNKS = 9;
+  localparam int unsigned RAW_CHUNKS = 18;
   localparam int unsigned RAW_BYTES = RAW_CHUNKS * CHUNK_BYTES;
   localparam int unsigned CHUNK_W = $clog2(RAW_CHUNKS + 1);
   localparam int unsigned TROW_W = 10;
@@ -16,10 +17,51 @@ package pnp_ktx_pkg;
   typedef logic signed [TROW_W-1:0] trow_t;
   typedef trow_t [LANES-1:0][LANES-1:0][2:0] trows_t;
 
-  // Settings of one pass that the set builder and the sums need
+  // FP16 datapath: half of the kernels of one position a cycle
+  localparam int unsigned FP_UNITS = KERNELS / 2;
+  localparam int unsigned FP_STAGES = 7;
+  localparam int unsigned FIX_W = 40;
+  localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned SUM_W = FIX_W + 7;
+  localparam int unsigned MAG_W = SUM_W - 1;
+  localparam int unsigned LZ_W = $clog2(MAG_W + 1);
+  localparam int unsigned QUOT_IN_W = 30;
+  localparam int unsigned QUOT_W = 26;
+
+  typedef logic [15:0] fp16_t;
+  typedef fp16_t [TAPS-1:0] kernel16_t;
+
+  // One coefficient of a transform row: zero, or +-(1 << shift)
+  typedef struct packed {
+    logic nonzero;
+    logic negative;
+    logic [1:0] shift;
+  } coef_t;
+
+  typedef coef_t [2:0] coef_row_t;
+
+  // Coefficient of one tap in one position: zero, or +-(1 << shift) up to 16
+  typedef struct packed {
+    logic nonzero;
+    logic negative;
+    logic [2:0] shift;
+  } term_coef_t;
+
+  typedef term_coef_t [TAPS-1:0] term_coefs_t;
+
+  // One transform row: integer coefficients times 2^scale, times c6 when sixth is set
+  typedef struct packed {
+    coef_row_t coef;
+    logic signed [2:0] scale;
+    logic sixth;
+  } trow_fp_t;
+
+  // Settings of one pass that the set builders and the sums need
   typedef struct packed {
     mode_e mode;
+    logic fp16;
     logic [3:0] tap;
+    logic [1:0] round;
     logic [LANES-1:0] in_mask;
     logic sum_clear;
     logic sum_last;
@@ -27,12 +69,55 @@ package pnp_ktx_pkg;
   } pass_t;
 
   // Read cycles of one pair block
-  function automatic logic [CHUNK_W-1:0] block_chunks(input mode_e mode);
+  function automatic logic [CHUNK_W-1:0] block_chunks(input mode_e mode, input logic fp16);
     case (mode)
-      MODE_CONV1, MODE_MATMUL: return CHUNK_W'(1);
-      MODE_DW: return CHUNK_W'(2);
-      default: return CHUNK_W'(RAW_CHUNKS);
+      MODE_CONV1, MODE_MATMUL: return fp16 ? CHUNK_W'(2) : CHUNK_W'(1);
+      MODE_DW: return fp16 ? CHUNK_W'(3) : CHUNK_W'(2);
+      default: return fp16 ? CHUNK_W'(RAW_CHUNKS) : CHUNK_W'(RAW_CHUNKS / 2);
     endcase
+  endfunction
+
+  function automatic coef_t coef(input int value);
+    coef_t c;
+    int magnitude;
+    magnitude = (value < 0) ? -value : value;
+    c.nonzero = (value != 0);
+    c.negative = (value < 0);
+    c.shift = (magnitude == 4) ? 2'd2 : (magnitude == 2) ? 2'd1 : 2'd0;
+    return c;
+  endfunction
+
+  function automatic trow_fp_t trow_fp(input int c0, input int c1, input int c2,
+                                       input logic signed [2:0] scale, input logic sixth);
+    trow_fp_t r;
+    r.coef[0] = coef(c0);
+    r.coef[1] = coef(c1);
+    r.coef[2] = coef(c2);
+    r.scale   = 3'(scale);
+    r.sixth   = sixth;
+    return r;
+  endfunction
+
+  // Row of G (F(2x2)) or of G' (F(4x4)) in integer form; direct modes use row 0 of F(2x2)
+  function automatic trow_fp_t transform_row(input mode_e mode, input logic [2:0] index);
+    if (mode == MODE_WINO4) begin
+      case (index)
+        3'd0: return trow_fp(1, 0, 0, -2, 1'b0);
+        3'd1: return trow_fp(-1, -1, -1, 0, 1'b1);
+        3'd2: return trow_fp(-1, 1, -1, 0, 1'b1);
+        3'd3: return trow_fp(1, 2, 4, -2, 1'b1);
+        3'd4: return trow_fp(1, -2, 4, -2, 1'b1);
+        default: return trow_fp(0, 0, 1, 0, 1'b0);
+      endcase
+    end else if (mode == MODE_WINO2) begin
+      case (index)
+        3'd0: return trow_fp(1, 0, 0, 0, 1'b0);
+        3'd1: return trow_fp(1, 1, 1, -1, 1'b0);
+        3'd2: return trow_fp(1, -1, 1, -1, 1'b0);
+        default: return trow_fp(0, 0, 1, 0, 1'b0);
+      endcase
+    end
+    return trow_fp(1, 0, 0, 0, 1'b0);
   endfunction
 
 endpackage

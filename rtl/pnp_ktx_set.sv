@@ -10,6 +10,15 @@ module pnp_ktx_set
     input pass_t i_pass,
     input raw_t i_raw,
     input logic i_sum_room,
+    input logic i_fp_valid,
+    input logic [3:0] i_fp_group,
+    input logic i_fp_all,
+    input logic i_fp_last,
+    input wset_t i_fp_data,
+    input logic i_fp_sum_clear,
+    input logic i_fp_sum_last,
+    input logic i_fp_buffer,
+    output logic o_fp_ready,
     output logic o_pass_start,
     output logic o_pass_done,
     output logic o_wset_valid,
@@ -22,8 +31,10 @@ module pnp_ktx_set
     output logic o_sum_clear,
     output logic o_sum_last,
     output logic o_sum_buf,
+    output logic o_sum_zero,
     input logic i_clear,
-    output logic o_busy
+    output logic o_busy,
+    output logic o_empty
 );
 
   localparam int unsigned GROUP_W = 4;
@@ -52,7 +63,7 @@ module pnp_ktx_set
   trows_t s1_trows_r;
   logic s1_ready;
 
-  wset_t set_nxt;
+  wreg_t [LANES-1:0][LANES-1:0] set_nxt;
   logic s2_valid_r;
   group_t s2_group_r;
   logic s2_all_r;
@@ -66,6 +77,8 @@ module pnp_ktx_set
 
   logic writable;
   logic write;
+  logic fp_write;
+  logic set_last;
   logic full_r;
   logic held_r;
 
@@ -194,14 +207,22 @@ module pnp_ktx_set
       s2_sum_clear_r <= s1_sum_clear_r;
       s2_sum_last_r <= s1_sum_last_r;
       s2_buffer_r <= s1_buffer_r;
-      s2_set_r <= set_nxt;
+      for (int o = 0; o < LANES; o++) begin
+        for (int i = 0; i < LANES; i++) begin
+          s2_set_r[o][i] <= opnd_t'(set_nxt[o][i]);
+        end
+      end
     end
   end
 
-  // Write the shadow set; the array copies it the cycle before i_swapped
+  // Write the shadow set; the array copies it the cycle before i_swapped. An FP16
+  // group is written only outside a swap, so its builder's stall depends on registers.
   assign writable = (!full_r && !held_r) || i_swapped;
   assign write = s2_valid_r && writable;
   assign s2_ready = !s2_valid_r || writable;
+  assign o_fp_ready = !full_r && !held_r && !s2_valid_r;
+  assign fp_write = i_fp_valid && o_fp_ready;
+  assign set_last = (write && s2_last_r) || (fp_write && i_fp_last);
 
   // Drop o_kset_full for a cycle after every swap, even when a one-write set
   // lands in the swap cycle, because the sequencer tells a new set from the
@@ -211,29 +232,59 @@ module pnp_ktx_set
       full_r <= 1'b0;
       held_r <= 1'b0;
     end else begin
-      full_r <= (full_r && !i_swapped) || (write && s2_last_r && !i_swapped) || held_r;
-      held_r <= write && s2_last_r && i_swapped;
+      full_r <= (full_r && !i_swapped) || (set_last && !i_swapped) || held_r;
+      held_r <= set_last && i_swapped;
     end
   end
 
-  assign o_wset_valid = write;
-  assign o_wset_group = s2_group_r;
-  assign o_wset_all = s2_all_r;
-  assign o_wset_data = s2_set_r;
+  // Pick the INT8 or the FP16 write; passes of the two formats never overlap
+  always_comb begin
+    if (i_fp_valid) begin
+      o_wset_valid = fp_write;
+      o_wset_group = i_fp_group;
+      o_wset_all   = i_fp_all;
+      o_wset_data  = i_fp_data;
+    end else begin
+      o_wset_valid = write;
+      o_wset_group = s2_group_r;
+      o_wset_all   = s2_all_r;
+      o_wset_data  = s2_set_r;
+    end
+  end
+
   assign o_kset_full = full_r;
 
-  // Hand the summing group to the weight sums as it is written
-  assign o_sum_valid = write && s2_sum_r;
-  assign o_sum_clear = s2_sum_clear_r;
-  assign o_sum_last = s2_sum_last_r;
-  assign o_sum_buf = s2_buffer_r;
+  // Hand the summing group to the weight sums as it is written; an FP16 pass adds zero
+  always_comb begin
+    if (i_fp_valid) begin
+      o_sum_valid = fp_write && i_fp_last;
+      o_sum_clear = i_fp_sum_clear;
+      o_sum_last  = i_fp_sum_last;
+      o_sum_buf   = i_fp_buffer;
+      o_sum_zero  = 1'b1;
+    end else begin
+      o_sum_valid = write && s2_sum_r;
+      o_sum_clear = s2_sum_clear_r;
+      o_sum_last  = s2_sum_last_r;
+      o_sum_buf   = s2_buffer_r;
+      o_sum_zero  = 1'b0;
+    end
+  end
 
-  assign o_busy = issue || (s1_valid_r && s2_ready) || write || held_r;
+  assign o_busy  = issue || (s1_valid_r && s2_ready) || write || held_r;
+  assign o_empty = !s1_valid_r && !s2_valid_r && (group_r == '0);
+
+  // The INT8 sets have no position rounds and no format choice
+  logic unused_pass;
+  assign unused_pass = ^{i_pass.fp16, i_pass.round};
 
   // Assertions
   a_no_write_while_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wset_valid |-> (!full_r && !held_r) || i_swapped);
+
+  a_one_format :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !(i_fp_valid && s2_valid_r));
 
   a_full_falls_after_swap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swapped |=> !o_kset_full);

@@ -9,6 +9,7 @@ module pnp_ktx_sum
     input  logic   i_rst_n,
     input  logic   i_valid,
     input  wset_t  i_set,
+    input  logic   i_zero,
     input  logic   i_sum_clear,
     input  logic   i_sum_last,
     input  logic   i_buffer,
@@ -48,13 +49,16 @@ module pnp_ktx_sum
   logic push;
   logic pop;
 
-  // Stage A: fold the eight input lanes to two partial sums
+  // Stage A: fold the eight input lanes to two partial sums; FP16 sets add zero
   always_comb begin
     for (int o = 0; o < LANES; o++) begin
       for (int half = 0; half < 2; half++) begin
         part[o][half] = '0;
         for (int i = 0; i < LANES / 2; i++) begin
           part[o][half] = part[o][half] + part_t'(i_set[o][half*LANES/2+i]);
+        end
+        if (i_zero) begin
+          part[o][half] = '0;
         end
       end
     end

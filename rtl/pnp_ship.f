@@ -41,6 +41,10 @@ rtl/pnp_itx_window.sv
 rtl/pnp_itx_lane.sv
 rtl/pnp_itx_fp.sv
 rtl/pnp_itx.sv
+rtl/pnp_ktx_add.sv
+rtl/pnp_ktx_csa.sv
+rtl/pnp_ktx_lane.sv
+rtl/pnp_ktx_fp.sv
 rtl/pnp_ktx_set.sv
 rtl/pnp_ktx_sum.sv
 rtl/pnp_ktx.sv

@@ -1,5 +1,9 @@
 rtl/pnp_pkg.sv
 rtl/pnp_ktx_pkg.sv
+rtl/pnp_ktx_add.sv
+rtl/pnp_ktx_csa.sv
+rtl/pnp_ktx_lane.sv
+rtl/pnp_ktx_fp.sv
 rtl/pnp_ktx_set.sv
 rtl/pnp_ktx_sum.sv
 rtl/pnp_ktx.sv

@@ -13,6 +13,10 @@ module tb_pnp_ktx;
   // F(2x2,3x3) kernel matrix scaled by two
   localparam int G2[4][3] = '{'{2, 0, 0}, '{1, 1, 1}, '{1, -1, 1}, '{0, 0, 2}};
 
+  localparam int unsigned FP_BUDGET = 64;
+  localparam int unsigned CASE_WORDS = 1 << 21;
+  localparam int unsigned CASE_MAGIC = 32'h4B54_5846;
+
   typedef struct {
     mode_e mode;
     logic half;
@@ -22,12 +26,24 @@ module tb_pnp_ktx;
     bit sum_clear;
     bit sum_last;
     bit buffer;
+    bit fp16;
+    int round;
+    int fp_index;
   } pass_s;
 
   typedef struct {
     int w[GROUPS][LANES][LANES];
     mode_e mode;
+    bit fp16;
+    logic [GROUPS-1:0] groups;
   } set_s;
+
+  // FP16 passes and their exact sets, from the fractions reference
+  typedef struct {
+    pass_s pass;
+    int groups;
+    int first;
+  } fp_case_s;
 
   typedef struct {
     int s[LANES];
@@ -124,6 +140,21 @@ module tb_pnp_ktx;
   bit hold_reset;
   bit do_clear;
   bit kreq_taken;
+  logic [31:0] case_mem[CASE_WORDS];
+  fp_case_s fp_cases[$];
+  int fp_seed;
+  int fp_sets_checked;
+  int fp_values_checked;
+  int fp_nan_seen;
+  int fp_inf_seen;
+  int fp_zero_seen;
+  int fp_sub_seen;
+  int fp_mode_count[8];
+  int full_cycle;
+  int set_gap_sum;
+  int set_gap_count;
+  bit measure_gaps;
+  bit last_set_fp16;
 
   task automatic fail(string what);
     errors++;
@@ -152,9 +183,41 @@ module tb_pnp_ktx;
   endfunction
 
   // Expected shadow set of a pass, every group
+  function automatic set_s expected_fp_set(pass_s p);
+    set_s e;
+    fp_case_s c;
+    c = fp_cases[p.fp_index];
+    e.mode = p.mode;
+    e.fp16 = 1'b1;
+    e.groups = '0;
+    for (int grp = 0; grp < GROUPS; grp++) begin
+      for (int o = 0; o < LANES; o++) begin
+        for (int i = 0; i < LANES; i++) begin
+          e.w[grp][o][i] = 0;
+        end
+      end
+    end
+    for (int grp = 0; grp < GROUPS; grp++) begin
+      int src;
+      if ((c.groups == 1) || (grp < c.groups)) begin
+        src = (c.groups == 1) ? 0 : grp;
+        e.groups[grp] = 1'b1;
+        for (int o = 0; o < LANES; o++) begin
+          for (int i = 0; i < LANES; i++) begin
+            e.w[grp][o][i] = int'(case_mem[c.first+src*64+o*LANES+i]);
+          end
+        end
+      end
+    end
+    return e;
+  endfunction
+
   function automatic set_s expected_set(pass_s p);
     set_s e;
-    e.mode = p.mode;
+    if (p.fp16) return expected_fp_set(p);
+    e.mode   = p.mode;
+    e.fp16   = 1'b0;
+    e.groups = '1;
     for (int o = 0; o < LANES; o++) begin
       for (int i = 0; i < LANES; i++) begin
         int g[3][3];
@@ -188,6 +251,7 @@ module tb_pnp_ktx;
 
   // Raw weight sums of one pass
   task automatic add_pass_sums(pass_s p);
+    if (p.fp16) return;
     for (int o = 0; o < LANES; o++) begin
       for (int i = 0; i < LANES; i++) begin
         if (!p.in_mask[i]) continue;
@@ -223,6 +287,9 @@ module tb_pnp_ktx;
       p.sum_clear = (n == 0);
       p.sum_last = (n == passes - 1);
       p.buffer = next_buffer;
+      p.fp16 = 1'b0;
+      p.round = 0;
+      p.fp_index = -1;
       todo.push_back(p);
     end
     next_buffer = !next_buffer;
@@ -246,6 +313,95 @@ module tb_pnp_ktx;
       mode = random_mode();
       plan_accumulation(mode, (mode == MODE_DIRECT || mode == MODE_DW) ? 9 * (1 + $urandom_range(1
                         )) : 1 + $urandom_range(4));
+    end
+  endtask
+
+  // Write the cases with the fractions reference, then read them back
+  task automatic load_fp_cases();
+    string path;
+    string command;
+    int rc;
+    int at;
+    int count;
+    path = $sformatf("build/ktx/fp_cases_s%0d_%0d.mem", fp_seed, $urandom_range(999999));
+    command = $sformatf("python3 dv/ktx/fp_cases.py --seed %0d --out %s", fp_seed, path);
+    $display("ktx test: %s", command);
+    rc = $system(command);
+    if (rc != 0) begin
+      $display("TEST FAILED: case generator returned %0d", rc);
+      $finish;
+    end
+    for (int a = 0; a < CASE_WORDS; a++) case_mem[a] = 'x;
+    $readmemh(path, case_mem);
+    void'($system({"rm -f ", path}));
+    if (case_mem[0] !== CASE_MAGIC) begin
+      $display("TEST FAILED: case file %s unreadable", path);
+      $finish;
+    end
+    count = case_mem[1];
+    at = 2;
+    for (int a = 0; a < WBUF_WORDS; a++) begin
+      for (int b = 0; b < WBUF_WW / 32; b++) wbuf[a][b*32+:32] = case_mem[at+a*(WBUF_WW/32)+b];
+    end
+    at += WBUF_WORDS * WBUF_WW / 32;
+    for (int n = 0; n < count; n++) begin
+      fp_case_s c;
+      c.pass.mode = mode_e'(case_mem[at][2:0]);
+      c.pass.half = case_mem[at+1][0];
+      c.pass.word = case_mem[at+2];
+      c.pass.tap = case_mem[at+3];
+      c.pass.round = case_mem[at+4];
+      c.pass.in_mask = case_mem[at+5][7:0];
+      c.pass.sum_clear = case_mem[at+6][0];
+      c.pass.sum_last = case_mem[at+6][1];
+      c.pass.fp16 = 1'b1;
+      c.pass.fp_index = n;
+      c.groups = case_mem[at+7];
+      c.first = at + 8;
+      if ((c.groups != 1) && (c.groups != 4) && (c.groups != 16)) begin
+        $display("TEST FAILED: case %0d has %0d groups", n, c.groups);
+        $finish;
+      end
+      at = c.first + c.groups * 64;
+      if ($isunknown(case_mem[at-1])) begin
+        $display("TEST FAILED: case file ends inside case %0d", n);
+        $finish;
+      end
+      fp_cases.push_back(c);
+    end
+    $display("ktx test: %0d FP16 passes read", fp_cases.size());
+  endtask
+
+  // Queue the FP16 cases of one mode, or of every mode when all is set
+  task automatic plan_fp(mode_e mode, bit all, bit with_int8);
+    foreach (fp_cases[n]) begin
+      pass_s p;
+      if (!all && (fp_cases[n].pass.mode != mode)) continue;
+      p = fp_cases[n].pass;
+      p.buffer = next_buffer;
+      if (p.sum_last) next_buffer = !next_buffer;
+      todo.push_back(p);
+      if (with_int8 && p.sum_last && ($urandom_range(3) == 0)) begin
+        mode_e int8_mode;
+        int8_mode = random_mode();
+        plan_accumulation(
+            int8_mode, (int8_mode == MODE_DIRECT || int8_mode == MODE_DW) ? 9 : 1 + $urandom_range(2
+            ));
+      end
+    end
+  endtask
+
+  // Queue the F(4x4) passes of one position round, each closing its own accumulation
+  task automatic plan_fp_round(int round);
+    foreach (fp_cases[n]) begin
+      pass_s p;
+      if ((fp_cases[n].pass.mode != MODE_WINO4) || (fp_cases[n].pass.round != round)) continue;
+      p = fp_cases[n].pass;
+      p.sum_clear = 1'b1;
+      p.sum_last = 1'b1;
+      p.buffer = next_buffer;
+      next_buffer = !next_buffer;
+      todo.push_back(p);
     end
   endtask
 
@@ -275,7 +431,8 @@ module tb_pnp_ktx;
     kreq.sum_clear = todo[0].sum_clear;
     kreq.sum_last = todo[0].sum_last;
     kreq.buffer = todo[0].buffer;
-    kreq.round = 2'($urandom());
+    kreq.fp16 = todo[0].fp16;
+    kreq.round = (todo[0].mode == MODE_WINO4) ? 2'(todo[0].round) : 2'($urandom());
     kreq.dw_lane = 3'($urandom());
   endtask
 
@@ -301,6 +458,24 @@ module tb_pnp_ktx;
     rd_pipe_addr[0]  = wbr_addr;
   endtask
 
+  // FP32 words match bit for bit, except that any NaN matches any NaN
+  function automatic bit fp_match(int got, int want);
+    bit got_nan;
+    bit want_nan;
+    got_nan  = (got[30:23] == 8'hFF) && (got[22:0] != 0);
+    want_nan = (want[30:23] == 8'hFF) && (want[22:0] != 0);
+    if (want_nan) return got_nan;
+    return got == want;
+  endfunction
+
+  task automatic count_fp_value(int want);
+    fp_values_checked++;
+    if ((want[30:23] == 8'hFF) && (want[22:0] != 0)) fp_nan_seen++;
+    else if (want[30:23] == 8'hFF) fp_inf_seen++;
+    else if (want[30:0] == 0) fp_zero_seen++;
+    else if (want[30:23] < 8'd103) fp_sub_seen++;
+  endtask
+
   // Compare the complete shadow set with the oldest expected set
   task automatic check_shadow();
     set_s e;
@@ -309,15 +484,22 @@ module tb_pnp_ktx;
       return;
     end
     e = exp_sets.pop_front();
-    if (shadow_written != '1) begin
-      fail($sformatf("shadow set full with groups %h written", shadow_written));
+    if (shadow_written != e.groups) begin
+      fail($sformatf("shadow set full with groups %h written, expected %h", shadow_written, e.groups
+           ));
     end
     for (int grp = 0; grp < GROUPS; grp++) begin
+      if (!e.groups[grp]) continue;
       for (int o = 0; o < LANES; o++) begin
         for (int i = 0; i < LANES; i++) begin
-          if (shadow[grp][o][i] != e.w[grp][o][i]) begin
+          bit ok;
+          ok = e.fp16 ?
+              fp_match(shadow[grp][o][i], e.w[grp][o][i]) : (shadow[grp][o][i] == e.w[grp][o][i]);
+          if (e.fp16) count_fp_value(e.w[grp][o][i]);
+          if (!ok) begin
             fail($sformatf(
-                 "%s set group %0d weight [%0d][%0d] is %0d, expected %0d",
+                 "%s%s set group %0d weight [%0d][%0d] is %h, expected %h",
+                 e.fp16 ? "FP16 " : "",
                  e.mode.name(),
                  grp,
                  o,
@@ -331,7 +513,13 @@ module tb_pnp_ktx;
       end
     end
     sets_checked++;
-    mode_count[int'(e.mode)]++;
+    last_set_fp16 = e.fp16;
+    if (e.fp16) begin
+      fp_sets_checked++;
+      fp_mode_count[int'(e.mode)]++;
+    end else begin
+      mode_count[int'(e.mode)]++;
+    end
     shadow_written = '0;
   endtask
 
@@ -404,6 +592,11 @@ module tb_pnp_ktx;
 
     // Set completion and the swap budget
     if (kset_full && !shadow_taken && !swapped) begin
+      if (measure_gaps && (full_cycle >= 0)) begin
+        set_gap_sum += cycle - full_cycle;
+        set_gap_count++;
+      end
+      full_cycle = cycle;
       check_shadow();
       shadow_taken = 1'b1;
       full_seen_cycle = cycle;
@@ -411,10 +604,12 @@ module tb_pnp_ktx;
         int took;
         took = cycle - swap_cycle;
         if ((phase == PHASE_THROUGHPUT) && (sets_checked - tp_start_sets > 2)) begin
+          int budget;
+          budget = last_set_fp16 ? FP_BUDGET : SET_BUDGET;
           budget_samples++;
           if (took > budget_worst) budget_worst = took;
-          if (took > SET_BUDGET) begin
-            fail($sformatf("set complete %0d cycles after the swap, budget %0d", took, SET_BUDGET));
+          if (took > budget) begin
+            fail($sformatf("set complete %0d cycles after the swap, budget %0d", took, budget));
           end
         end
       end
@@ -438,7 +633,8 @@ module tb_pnp_ktx;
     swap_cycle = cycle;
   endtask
 
-  task automatic forget_all();
+  // Forget the plan; the weight buffer keeps its reads in flight unless it is reset too
+  task automatic forget_all(bit keep_reads = 1'b0);
     todo.delete();
     exp_sets.delete();
     exp_sums.delete();
@@ -447,7 +643,9 @@ module tb_pnp_ktx;
     shadow_taken = 1'b0;
     swap_cycle = -1;
     kreq_taken = 1'b1;
-    for (int s = 0; s < WBUF_RD_LAT; s++) rd_pipe_valid[s] = 1'b0;
+    if (!keep_reads) begin
+      for (int s = 0; s < WBUF_RD_LAT; s++) rd_pipe_valid[s] = 1'b0;
+    end
   endtask
 
   // Run one cycle: drive after the falling edge, sample before the rising one
@@ -463,6 +661,7 @@ module tb_pnp_ktx;
     wsum_ready = ($urandom_range(99) < ready_prob);
     #(HALF_PERIOD - 1);
     if (rst_n && !clear) sample_cycle();
+    else sample_wbuf();
     if (cycle - last_progress > STALL_LIMIT) begin
       $display("TEST FAILED: no progress for %0d cycles", STALL_LIMIT);
       $finish;
@@ -477,6 +676,102 @@ module tb_pnp_ktx;
       n++;
     end
     if (n >= limit) fail("plan did not drain");
+  endtask
+
+  // Back-to-back sets of one FP16 mode, the array swapping as soon as each is full
+  task automatic measure_fp(mode_e mode, int round = -1);
+    int start;
+    int sets;
+    int average;
+    string label;
+    phase = PHASE_THROUGHPUT;
+    ready_prob = 100;
+    gap_prob = 0;
+    swap_delay_max = 0;
+    budget_samples = 0;
+    budget_worst = 0;
+    set_gap_sum = 0;
+    set_gap_count = 0;
+    full_cycle = -1;
+    measure_gaps = 1'b1;
+    tp_start_sets = sets_checked;
+    start = cycle;
+    if (round >= 0) begin
+      plan_fp_round(round);
+      plan_fp_round(round);
+    end else begin
+      plan_fp(mode, 1'b0, 1'b0);
+      plan_fp(mode, 1'b0, 1'b0);
+    end
+    run_until_drained(40000);
+    measure_gaps = 1'b0;
+    sets = sets_checked - tp_start_sets;
+    label = mode.name();
+    if (round >= 0) label = $sformatf("%s round %0d", label, round);
+    average = set_gap_count ? (10 * set_gap_sum / set_gap_count) : 0;
+    $display(
+        "cycle %0d: FP16 %s: %0d sets in %0d cycles, %0d.%0d cycles per set, worst swap to full %0d",
+        cycle, label, sets, cycle - start, average / 10, average % 10, budget_worst);
+    if ((sets == 0) || (budget_samples == 0)) fail($sformatf("no %s sets measured", mode.name()));
+  endtask
+
+  task automatic run_fp();
+    load_fp_cases();
+
+    // Every case once, with gaps, delayed swaps, held sums and INT8 layers between
+    phase = PHASE_RANDOM;
+    $display("ktx test: FP16 cases with random delays and INT8 accumulations between");
+    ready_prob = 60;
+    gap_prob = 30;
+    swap_delay_max = 20;
+    plan_fp(MODE_DIRECT, 1'b1, 1'b1);
+    run_until_drained(100000);
+
+    // Clear in the middle of FP16 sets, then run them all again
+    $display("cycle %0d: clear in the middle of FP16 sets", cycle);
+    plan_fp(MODE_WINO4, 1'b0, 1'b0);
+    for (int n = 0; n < 50 + $urandom_range(100); n++) step();
+    do_clear = 1'b1;
+    forget_all(1'b1);
+    step();
+    plan_fp(MODE_WINO4, 1'b0, 1'b1);
+    run_until_drained(100000);
+
+    // Reset in the middle of FP16 sets
+    $display("cycle %0d: reset in FP16 traffic", cycle);
+    plan_fp(MODE_WINO2, 1'b0, 1'b0);
+    for (int n = 0; n < 40 + $urandom_range(80); n++) step();
+    hold_reset = 1'b1;
+    forget_all();
+    repeat (1 + $urandom_range(3)) step();
+    hold_reset = 1'b0;
+    plan_fp(MODE_DIRECT, 1'b1, 1'b0);
+    run_until_drained(100000);
+
+    // Cycles per set in every FP16 mode
+    measure_fp(MODE_WINO4);
+    measure_fp(MODE_WINO4, 0);
+    measure_fp(MODE_WINO4, 2);
+    measure_fp(MODE_WINO2);
+    measure_fp(MODE_DIRECT);
+    measure_fp(MODE_DW);
+    measure_fp(MODE_CONV1);
+    measure_fp(MODE_MATMUL);
+
+    for (int n = 0; n < 20; n++) step();
+    $display(
+        "ktx test: %0d FP16 sets and %0d FP32 values checked (%0d NaN, %0d infinite, %0d zero, %0d below 2^-24)",
+        fp_sets_checked, fp_values_checked, fp_nan_seen, fp_inf_seen, fp_zero_seen, fp_sub_seen);
+    $display(
+        "ktx test: FP16 sets by mode: direct %0d, F(2x2) %0d, F(4x4) %0d, depthwise %0d, 1x1 %0d, matmul %0d",
+        fp_mode_count[MODE_DIRECT], fp_mode_count[MODE_WINO2], fp_mode_count[MODE_WINO4],
+        fp_mode_count[MODE_DW], fp_mode_count[MODE_CONV1], fp_mode_count[MODE_MATMUL]);
+    for (int m = 0; m < 6; m++) begin
+      if (fp_mode_count[m] < 3) fail($sformatf("FP16 mode %0d barely run", m));
+    end
+    if ((fp_nan_seen == 0) || (fp_inf_seen == 0) || (fp_zero_seen == 0)) begin
+      fail("no NaN, infinite or zero weight was checked");
+    end
   endtask
 
   initial begin
@@ -502,6 +797,16 @@ module tb_pnp_ktx;
     last_progress = 0;
     next_buffer = 1'b0;
     for (int m = 0; m < 8; m++) mode_count[m] = 0;
+    for (int m = 0; m < 8; m++) fp_mode_count[m] = 0;
+    fp_sets_checked = 0;
+    fp_values_checked = 0;
+    fp_nan_seen = 0;
+    fp_inf_seen = 0;
+    fp_zero_seen = 0;
+    fp_sub_seen = 0;
+    full_cycle = -1;
+    measure_gaps = 1'b0;
+    last_set_fp16 = 1'b0;
     for (int a = 0; a < WBUF_WORDS; a++) begin
       for (int b = 0; b < WBUF_WW / 32; b++) wbuf[a][b*32+:32] = $urandom();
     end
@@ -523,6 +828,17 @@ module tb_pnp_ktx;
     rst_n = 1'b0;
     repeat (4) step();
     hold_reset = 1'b0;
+
+    if ($value$plusargs("fp_seed=%d", fp_seed)) begin
+      run_fp();
+      if (idle !== 1'b1) fail("unit not idle at the end");
+      if (errors == 0) begin
+        $display("TEST PASSED");
+      end else begin
+        $display("TEST FAILED: %0d errors", errors);
+      end
+      $finish;
+    end
 
     // Random passes, delays and back-pressure
     phase = PHASE_RANDOM;
