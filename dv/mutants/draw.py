@@ -8,6 +8,7 @@ New draws only add rows; existing rows are kept as they are.
 """
 import argparse
 import csv
+import fnmatch
 import os
 import re
 import subprocess
@@ -63,22 +64,44 @@ def pick(text, pattern):
     return None
 
 
-def eligible(unit_files):
+def committed(path):
+    """Return the lines of path as committed at HEAD."""
+    proc = subprocess.run(["git", "show", "HEAD:" + path], cwd=ROOT, capture_output=True, text=True, check=True)
+    return proc.stdout.splitlines(keepends=True)
+
+
+def added(path, since):
+    """Return the numbers of the lines of path at HEAD that were added after commit since."""
+    proc = subprocess.run(["git", "diff", "-U0", since, "HEAD", "--", path], cwd=ROOT, capture_output=True,
+                          text=True, check=True)
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", proc.stdout, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
+def eligible(unit_files, since=None):
     """Return (file, line number, text, kind, operator) for lines a fault applies to.
 
     Assertion code (from the first property, assertion or `ifndef SYNTHESIS to the
-    end of the module), loop headers and declarations are never drawn.
+    end of the module), loop headers and declarations are never drawn. With since,
+    only lines added after that commit are drawn, from the files as committed at HEAD.
     """
     out = []
     for path in unit_files:
         checks = False
-        for number, text in enumerate(open(os.path.join(ROOT, path)), 1):
+        source = committed(path) if since else open(os.path.join(ROOT, path))
+        fresh = added(path, since) if since else None
+        for number, text in enumerate(source, 1):
             body = text.split("//", 1)[0]
             if re.search(r"\b(assert|assume|cover)\s+property|^\s*property\b|`ifndef SYNTHESIS|\$past|\$stable", body):
                 checks = True
             if re.match(r"\s*endmodule", body):
                 checks = False
             if checks or not body.strip() or SKIP.match(body) or re.match(r"\s*for\s*\(", body):
+                continue
+            if fresh is not None and number not in fresh:
                 continue
             if "<=" not in body and "=" not in body and "if" not in body:
                 continue
@@ -113,6 +136,11 @@ def main():
     parser.add_argument("--unit", action="append", required=True, help="unit name and its test, as pnp_seq=seq")
     parser.add_argument("--control", type=int, required=True, help="rows to add from control lines")
     parser.add_argument("--data", type=int, required=True, help="rows to add from data lines")
+    parser.add_argument("--since", help="draw only lines added after this commit, as committed at HEAD")
+    parser.add_argument("--only", action="append", default=[],
+                        help="draw only from these files of the units (shell patterns such as rtl/pnp_seq_s*.sv)")
+    parser.add_argument("--file", action="append", default=[],
+                        help="a file outside the units' names and its unit, as rtl/pnp_fifo.sv=pnp_cmd")
     opts = parser.parse_args()
     rows = list(csv.DictReader(open(TABLE), delimiter="\t")) if os.path.exists(TABLE) else []
     taken = {(r["file"], r["line"]) for r in rows}
@@ -124,7 +152,12 @@ def main():
         for name in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
             if name == unit + ".sv" or name.startswith(unit + "_"):
                 files[os.path.join("rtl", name)] = unit
-    lines = [c for c in eligible(files) if (c[0], str(c[1])) not in taken]
+    for item in opts.file:
+        path, unit = item.split("=", 1)
+        files[path] = unit
+    if opts.only:
+        files = {p: u for p, u in files.items() if any(fnmatch.fnmatch(p, g) for g in opts.only)}
+    lines = [c for c in eligible(files, opts.since) if (c[0], str(c[1])) not in taken]
     keyed = {f"{c[0]}:{c[1]}": c for c in lines}
     picked = []
     for kind, count in (("control", opts.control), ("data", opts.data)):
