@@ -501,7 +501,7 @@ P is 1 with PAD, else 0.
    * - PW, PH
      - pooled size floor(OUT_W/2) x floor(OUT_H/2)
    * - pair bytes
-     - bytes of one (output block, input block) weight block: 576 (3x3 INT8), 64 (1x1 INT8), 96 (depthwise INT8), doubled in FP16
+     - bytes of one (output block, input block) weight block: 576 (3x3 INT8), 64 (1x1 INT8), 96 (depthwise INT8); 1,152, 128 and 160 in FP16
    * - band input rows
      - (BAND_ROWS*TH - 1)*S + K
    * - band input columns

@@ -54,6 +54,10 @@ class Record:
     synced: bool = False
 
 
+def tensor_reader(desc):
+    return memimage.read_tensor16 if desc.fmt == spec.FMT_FP16 else memimage.read_tensor
+
+
 def beats(addr, count):
     first = addr // spec.AXI_BEAT_BYTES
     last = (addr + count - 1) // spec.AXI_BEAT_BYTES
@@ -344,10 +348,10 @@ class Block:
         res = None
         if desc.res:
             res_rows = memimage.tensor_rows(
-                desc.res_addr, desc.res_row_pitch, desc.res_plane_pitch, desc.ob, desc.out_h, desc.out_w, 8
+                desc.res_addr, desc.res_row_pitch, desc.res_plane_pitch, desc.ob, desc.out_h, desc.out_w, desc.pixel_bytes
             )
             self.check_defined(res_rows)
-            res = memimage.read_tensor(
+            res = tensor_reader(desc)(
                 self.mem, desc.res_addr, desc.res_row_pitch, desc.res_plane_pitch, desc.ob, desc.out_h, desc.out_w
             )
         out = layer.run_layer(desc, x, weights, params, res)
@@ -468,7 +472,7 @@ class Block:
                 desc.in_addr, desc.in_row_pitch, desc.in_plane_pitch, desc.ib, desc.in_h, desc.in_w, desc.pixel_bytes
             )
             self.check_defined(rows)
-            return memimage.read_tensor(
+            return tensor_reader(desc)(
                 self.mem, desc.in_addr, desc.in_row_pitch, desc.in_plane_pitch, desc.ib, desc.in_h, desc.in_w
             )
         if (desc.in_addr | desc.in_row_pitch | desc.in_plane_pitch) & 0xF:
@@ -481,7 +485,7 @@ class Block:
             if addr + count > self.spad.size or not self.spad_valid[addr : addr + count].all():
                 raise ModelError(f"a layer reads scratchpad byte {addr:#x} whose contents are undefined")
             spad.write(addr, self.spad[addr : addr + count].tobytes())
-        return memimage.read_tensor(spad, base, desc.in_row_pitch, desc.in_plane_pitch, desc.ib, desc.in_h, desc.in_w)
+        return tensor_reader(desc)(spad, base, desc.in_row_pitch, desc.in_plane_pitch, desc.ib, desc.in_h, desc.in_w)
 
     def store_spad(self, desc, out):
         if (desc.out_addr | desc.out_row_pitch | desc.out_plane_pitch) & 0xF:

@@ -50,6 +50,7 @@ FIELDS = (
     ("leaky_shift", 22, 8, 6, False),
     ("leaky_mult", 22, 16, 16, True),
     ("relu6_max", 23, 0, 16, True),
+    ("strip_tiles", 23, 16, 16, False),
     ("fp_leaky", 24, 0, 32, False),
     ("fp_res_scale", 25, 0, 32, False),
     ("in_base0", 26, 0, 16, False),
@@ -117,6 +118,7 @@ class Descriptor:
     leaky_shift: int = 0
     leaky_mult: int = 0
     relu6_max: int = 0
+    strip_tiles: int = 0
     fp_leaky: int = 0
     fp_res_scale: int = 0
     in_base0: int = 0
@@ -225,9 +227,10 @@ class Descriptor:
 
     @property
     def pair_bytes(self):
+        # A depthwise FP16 block is 144 bytes of kernels and 16 of zeros, as the weight block table gives
         if self.mode == spec.MODE_DEPTHWISE:
-            size = 96
-        elif self.kernel == 1:
+            return 160 if self.fmt else 96
+        if self.kernel == 1:
             size = 64
         else:
             size = 576
@@ -238,8 +241,23 @@ class Descriptor:
         return (self.band_rows * self.tile[1] - 1) * self.stride + self.kernel
 
     @property
+    def strip_width(self):
+        """Tile columns of a full strip: STRIP_TILES, or TC when it is 0 or at least TC."""
+        if self.strip_tiles == 0:
+            return self.tc
+        return min(self.strip_tiles, self.tc)
+
+    @property
+    def strips(self):
+        return ceil_div(self.tc, max(self.strip_width, 1))
+
+    def strip_tile_columns(self, strip):
+        first = strip * self.strip_width
+        return first, min(first + self.strip_width, self.tc)
+
+    @property
     def band_in_cols(self):
-        return (self.tc * self.tile[0] - 1) * self.stride + self.kernel
+        return (self.strip_width * self.tile[0] - 1) * self.stride + self.kernel
 
     def words_per_row(self, pixels):
         return pixels if self.fmt else ceil_div(pixels, 2)
@@ -258,7 +276,7 @@ class Descriptor:
             in_planes = self.blocks if self.mode == spec.MODE_DEPTHWISE else self.ib
             out_planes = self.blocks
         res_rows = self.band_rows * th
-        res_pixels = self.tc * tw
+        res_pixels = self.strip_width * tw
         out_rows = res_rows // 2 if self.pooled else res_rows
         out_pixels = res_pixels // 2 if self.pooled else res_pixels
         shapes = {
@@ -357,6 +375,8 @@ class Descriptor:
                 return spec.CHECK_PITCH
             if planes > 1 and plane_pitch < rows * row_pitch:
                 return spec.CHECK_PITCH
+        if self.strip_tiles % 2:
+            return spec.CHECK_STRIP
         return 0
 
 

@@ -11,6 +11,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import fp_layer  # noqa: E402
 import layer  # noqa: E402
 import memimage  # noqa: E402
 import spec  # noqa: E402
@@ -53,7 +54,23 @@ LAYER_DEFAULTS = {
     "overrides": {},
     "expect_check": 0,
     "row_pitch_mod": 4,
+    "fmt": "int8",
+    "strip_tiles": 0,
+    "fp_input": 1.0,
+    "fp_weight": None,
+    "fp_residual": 2.0,
+    "fp_special_rate": {},
+    "fp_subnormal_rate": {},
+    "fp_set": [],
+    "fp_input_max": False,
+    "fp_params": None,
+    "fp_leaky": 0.125,
+    "fp_res_scale": 0.5,
 }
+
+# FP16 specials drawn by fp_special_rate: infinities, quiet and signalling NaNs, negative zero
+FP16_SPECIALS = np.array([0x7C00, 0xFC00, 0x7E00, 0x7C01, 0xFE00, 0x8000], dtype=np.uint16)
+FP16_MAX = 0x7BFF
 
 
 class Allocator:
@@ -72,6 +89,20 @@ class Allocator:
         addr = (addr + align - 1) // align * align + (offset if align == 1 else 0)
         self.cursor = addr + size
         return addr
+
+
+def fp32_bits(value):
+    """FP32 bits of a number, or of a hex string such as '80000000' for -0."""
+    if isinstance(value, str):
+        return int(value, 16)
+    return int(np.float32(value).view(np.uint32))
+
+
+def fp_layer_params(bias, scale):
+    data = bytearray()
+    for b, s in zip(bias, scale):
+        data += np.float32(b).tobytes() + np.float32(s).tobytes() + bytes(8)
+    return bytes(data)
 
 
 def random_bytes(rng, count):
@@ -110,9 +141,9 @@ class Case:
         self.axi = [int(v) for v in axi]
 
     # Tensor placement in memory
-    def place_tensor(self, blocks, height, width, high=False, page=False):
+    def place_tensor(self, blocks, height, width, high=False, page=False, pixel_bytes=8):
         allocator = self.high if high else self.low
-        row_bytes = width * 8
+        row_bytes = width * pixel_bytes
         row_pitch = row_bytes + int(self.rng.choice([0, 3, 8, 24, 37]))
         plane_pitch = height * row_pitch + int(self.rng.choice([0, 5, 64, 131]))
         size = (blocks - 1) * plane_pitch + (height - 1) * row_pitch + row_bytes
@@ -140,8 +171,12 @@ class Case:
     def random_layer(self):
         """A valid layer drawn from the case seed."""
         rng = self.rng
+        fp16 = bool(self.data.get("random_fp16", False))
+        modes = ["direct", "f2", "depthwise", "1x1", "matmul"]
+        if fp16:
+            modes.insert(2, "f4")
         while True:
-            mode = str(rng.choice(["direct", "f2", "depthwise", "1x1", "matmul"]))
+            mode = str(rng.choice(modes))
             kernel = 1 if mode in ("1x1", "matmul") else 3
             item = {
                 "mode": mode,
@@ -158,6 +193,8 @@ class Case:
             out_c = in_c if mode == "depthwise" else int(rng.integers(1, 25))
             item["in"] = [width, height, in_c]
             item["out_c"] = out_c
+            if fp16:
+                item["fmt"] = "fp16"
             probe = Descriptor(
                 mode=spec.MODE_NAMES[mode],
                 stride2=item["stride2"],
@@ -199,6 +236,8 @@ class Case:
         rng = self.rng
         desc = Descriptor()
         desc.mode = spec.MODE_NAMES[item["mode"]]
+        desc.fmt = spec.FMT_FP16 if item["fmt"] == "fp16" else spec.FMT_INT8
+        desc.strip_tiles = int(item["strip_tiles"])
         desc.stride2 = int(item["stride2"])
         desc.pad = int(item["pad"])
         desc.act = spec.ACT_NAMES[item["act"]]
@@ -225,12 +264,19 @@ class Case:
                 raise CaseError("the scratchpad source does not match the earlier layer's output")
             desc.src_spad = 1
         else:
-            low, high_value = item["input_range"]
-            x = rng.integers(low, high_value + 1, size=(desc.ib * 8, in_h, in_w)).astype(np.int64)
-            x[desc.in_c :] = rng.integers(-128, 128, size=x[desc.in_c :].shape)
-            addr, row_pitch, plane_pitch = self.place_tensor(desc.ib, in_h, in_w, high=high and number % 2 == 0)
+            if desc.fmt == spec.FMT_FP16:
+                x = self.fp16_input(desc, item)
+            else:
+                low, high_value = item["input_range"]
+                x = rng.integers(low, high_value + 1, size=(desc.ib * 8, in_h, in_w)).astype(np.int64)
+                x[desc.in_c :] = rng.integers(-128, 128, size=x[desc.in_c :].shape)
+            addr, row_pitch, plane_pitch = self.place_tensor(
+                desc.ib, in_h, in_w, high=high and number % 2 == 0, pixel_bytes=desc.pixel_bytes
+            )
             desc.in_addr, desc.in_row_pitch, desc.in_plane_pitch = addr, row_pitch, plane_pitch
             memimage.write_tensor(self.memory, addr, row_pitch, plane_pitch, x)
+        if desc.fmt == spec.FMT_FP16:
+            return self.build_fp16_layer(item, number, desc, x)
 
         # Weights
         pairs = desc.ob if desc.mode == spec.MODE_DEPTHWISE else desc.ob * desc.ib
@@ -273,6 +319,9 @@ class Case:
             )
             desc.out_addr, desc.out_row_pitch, desc.out_plane_pitch = addr, row_pitch, plane_pitch
 
+        return self.finish_layer(item, number, desc, x, bytes(raw), params, res)
+
+    def finish_layer(self, item, number, desc, x, raw, params, res):
         # Scratchpad plan
         reserved = []
         if desc.dst_spad:
@@ -296,8 +345,124 @@ class Case:
             raise CaseError(f"layer {number}: descriptor check gives {check}, the case expects {item['expect_check']}")
         out = None
         if check == 0:
-            out = layer.run_layer(desc, x, bytes(raw), params, res)
+            out = layer.run_layer(desc, x, raw, params, res)
         return desc, {"x": x, "out": out}
+
+    # FP16 layers
+    def fp16_values(self, shape, scale, item, tensor):
+        rng = self.rng
+        bits = rng.uniform(-scale, scale, size=shape).astype(np.float16).view(np.uint16)
+        rate = float(item["fp_subnormal_rate"].get(tensor, 0.0))
+        if rate:
+            pick = rng.random(shape) < rate
+            subnormal = rng.integers(1, 0x400, size=shape) | (rng.integers(0, 2, size=shape) << 15)
+            bits = np.where(pick, subnormal, bits)
+        rate = float(item["fp_special_rate"].get(tensor, 0.0))
+        if rate:
+            pick = rng.random(shape) < rate
+            bits = np.where(pick, FP16_SPECIALS[rng.integers(0, len(FP16_SPECIALS), size=shape)], bits)
+        return bits.astype(np.uint16)
+
+    def apply_sets(self, item, tensor, values):
+        for name, index, bits in item["fp_set"]:
+            if name == tensor:
+                values[tuple(int(v) for v in index)] = int(str(bits), 16)
+        return values
+
+    def fp16_input(self, desc, item):
+        rng = self.rng
+        shape = (desc.ib * 8, desc.in_h, desc.in_w)
+        if item["fp_input_max"]:
+            # Largest finite inputs with signs that follow B^T, so transformed sums reach their bound
+            _, tile, bt, _ = fp_layer.tile_shape(desc.mode if desc.mode in spec.WINOGRAD_MODES else spec.MODE_F4)
+            step = tile - 2
+            rows = np.sign(bt[0][(np.arange(desc.in_h) + desc.padding) % step])
+            cols = np.sign(bt[0][(np.arange(desc.in_w) + desc.padding) % step])
+            signs = np.outer(np.where(rows == 0, 1, rows), np.where(cols == 0, 1, cols))
+            flip = rng.random(shape[0]) < 0.5
+            bits = np.where((signs[None] < 0) ^ flip[:, None, None], 0x8000 | FP16_MAX, FP16_MAX)
+            x = np.broadcast_to(bits, shape).astype(np.uint16).copy()
+        else:
+            x = self.fp16_values(shape, float(item["fp_input"]), item, "x")
+        x[desc.in_c :] = rng.integers(0, 1 << 16, size=x[desc.in_c :].shape, dtype=np.uint16)
+        return self.apply_sets(item, "x", x)
+
+    def build_fp16_layer(self, item, number, desc, x):
+        rng = self.rng
+        lanes = spec.LANES
+        k = desc.kernel
+        fan_in = 9 if desc.mode == spec.MODE_DEPTHWISE else desc.in_c * k * k
+        scale = item["fp_weight"] if item["fp_weight"] is not None else 2.0 / np.sqrt(fan_in)
+
+        # Weights: random bits in unused lanes and outputs, zeros after a depthwise block's kernels
+        if desc.mode == spec.MODE_DEPTHWISE:
+            w = self.apply_sets(item, "w", self.fp16_values((desc.out_c, 3, 3), scale, item, "w"))
+            blocks = np.zeros((desc.ob, desc.pair_bytes // 2), dtype=np.uint16)
+            full = rng.integers(0, 1 << 16, size=(desc.ob * lanes, 9), dtype=np.uint16)
+            full[: desc.out_c] = w.reshape(desc.out_c, 9)
+            blocks[:, : lanes * 9] = full.reshape(desc.ob, lanes * 9)
+        else:
+            w = self.apply_sets(item, "w", self.fp16_values((desc.out_c, desc.in_c, k, k), scale, item, "w"))
+            full = rng.integers(0, 1 << 16, size=(desc.ob * lanes, desc.ib * lanes, k * k), dtype=np.uint16)
+            full[: desc.out_c, : desc.in_c] = w.reshape(desc.out_c, desc.in_c, k * k)
+            blocks = full.reshape(desc.ob, lanes, desc.ib, lanes, k * k).transpose(0, 2, 1, 3, 4)
+        raw = np.ascontiguousarray(blocks).astype("<u2").tobytes()
+        desc.wgt_addr = self.low.take(len(raw))
+        self.memory.write(desc.wgt_addr, raw)
+
+        # Residual
+        res = None
+        if desc.res:
+            res = self.fp16_values((desc.ob * lanes, desc.out_h, desc.out_w), float(item["fp_residual"]), item, "res")
+            res = self.apply_sets(item, "res", res)
+            addr, row_pitch, plane_pitch = self.place_tensor(desc.ob, desc.out_h, desc.out_w, pixel_bytes=16)
+            desc.res_addr, desc.res_row_pitch, desc.res_plane_pitch = addr, row_pitch, plane_pitch
+            memimage.write_tensor(self.memory, addr, row_pitch, plane_pitch, res)
+        desc.fp_leaky = int(np.float32(item["fp_leaky"]).view(np.uint32))
+        desc.fp_res_scale = int(np.float32(item["fp_res_scale"]).view(np.uint32))
+
+        # Parameters
+        params = self.fp16_params(desc, x, raw, item)
+        desc.par_addr = self.low.take(len(params))
+        self.memory.write(desc.par_addr, params)
+
+        # Output tensor
+        high = bool(self.data.get("high_addresses", False))
+        if item["dst"] == "spad":
+            desc.dst_spad = 1
+        else:
+            addr, row_pitch, plane_pitch = self.place_tensor(
+                desc.ob, desc.final_h, desc.final_w, high=high and number % 2 == 1, pixel_bytes=16
+            )
+            desc.out_addr, desc.out_row_pitch, desc.out_plane_pitch = addr, row_pitch, plane_pitch
+        return self.finish_layer(item, number, desc, x, raw, params, res)
+
+    def fp16_params(self, desc, x, raw, item):
+        """FP32 bias and scale records: explicit, or scaled so that outputs span a few units."""
+        rng = self.rng
+        records = desc.ob * spec.LANES
+        data = bytearray(records * spec.PAR_RECORD_BYTES)
+        if item["fp_params"] is not None:
+            table = item["fp_params"]
+            values = [table[channel % len(table)] for channel in range(records)]
+        else:
+            scratch = copy.copy(desc)
+            scratch.res = 0
+            scratch.act = 0
+            scratch.pool = 0
+            zeros = np.zeros(records, dtype=np.float32)
+            ones = np.ones(records, dtype=np.float32)
+            with np.errstate(invalid="ignore", over="ignore"):
+                y = fp_layer.run_fp16(scratch, x, raw, fp_layer_params(zeros, ones)).astype(np.float32)
+            finite = np.where(np.isfinite(y), np.abs(y), 0)
+            peak = finite.reshape(records, -1).max(axis=1) + np.float32(1e-3)
+            scale = 4.0 / peak * rng.uniform(0.5, 2.0, size=records)
+            bias = peak * rng.uniform(-0.25, 0.25, size=records)
+            values = [[float(b), float(s)] for b, s in zip(bias, scale)]
+        for channel, (bias, scale) in enumerate(values):
+            record = fp32_bits(bias).to_bytes(4, "little") + fp32_bits(scale).to_bytes(4, "little")
+            data[channel * 16 : channel * 16 + 8] = record
+        return bytes(data)
 
     def choose_params(self, desc, x, raw, item):
         rng = self.rng
@@ -440,11 +605,16 @@ class Case:
             pairs = desc.ob if desc.mode == spec.MODE_DEPTHWISE else desc.ob * desc.ib
             passes = 9 if desc.mode in (spec.MODE_DIRECT, spec.MODE_DEPTHWISE) else 1
             steps = max(tiles, 16 * ceil_div(tiles, 64)) * pairs * passes
-            moved = desc.ib * desc.in_h * desc.in_w * 8 * (desc.ob if desc.stream else 1)
-            moved += pairs * desc.pair_bytes * (desc.bands if desc.stream else 1)
-            moved += desc.ob * desc.out_h * desc.out_w * 8 * (2 if desc.res else 1)
+            if desc.fmt == spec.FMT_FP16:
+                passes = 3 if desc.mode == spec.MODE_F4 else passes
+                steps = 4 * max(tiles, 16 * ceil_div(tiles, 16)) * pairs * passes
+            pixel = desc.pixel_bytes
+            moved = desc.ib * desc.in_h * desc.in_w * pixel * (desc.ob if desc.stream else 1)
+            moved += pairs * desc.pair_bytes * (desc.bands if desc.stream else 1) * desc.strips
+            moved += desc.ob * desc.out_h * desc.out_w * pixel * (2 if desc.res else 1)
+            drain = tiles * desc.ob * 8 * (4 if desc.fmt == spec.FMT_FP16 else 1)
             beats = moved / 32.0 / (1.0 - ready / 100.0)
-            total += 4 * (steps + tiles * desc.ob * 8 + beats + (moved / 512.0) * rd_lat / 4)
+            total += 4 * (steps + drain + beats + (moved / 512.0) * rd_lat / 4)
         return int(total)
 
 
@@ -821,7 +991,7 @@ class Generator:
                     desc.ob,
                     desc.final_h,
                     desc.final_w,
-                    8,
+                    desc.pixel_bytes,
                 )
             )
             if "rows" in injection:

@@ -1,6 +1,7 @@
 """Layer arithmetic: INT8 convolution, post-processing and pooling."""
 import numpy as np
 
+import fp_layer
 import spec
 
 INT32_MIN = -(1 << 31)
@@ -125,8 +126,9 @@ def run_int8(desc, x, weights_raw, params_raw, res=None):
 
 
 def run_layer(desc, x, weights_raw, params_raw, res=None):
+    """Output of one layer: INT8 values, or FP16 bits (uint16) in an FP16 layer."""
     if desc.fmt == spec.FMT_FP16:
-        raise NotImplementedError("FP16 layers are not modelled yet")
+        return fp_layer.run_fp16(desc, x, weights_raw, params_raw, res)
     if desc.mode == spec.MODE_F4:
         raise ValueError("F(4x4) runs in FP16 only")
     return run_int8(desc, x, weights_raw, params_raw, res)

@@ -60,17 +60,30 @@ def read_tensor(memory, addr, row_pitch, plane_pitch, blocks, height, width):
     return out.transpose(0, 3, 1, 2).reshape(blocks * spec.LANES, height, width)
 
 
+def read_tensor16(memory, addr, row_pitch, plane_pitch, blocks, height, width):
+    """FP16 tensor [blocks*8, height, width] of bit patterns from the blocked layout."""
+    out = np.zeros((blocks, height, width, spec.LANES), dtype=np.uint16)
+    for block in range(blocks):
+        for row in range(height):
+            data = memory.read(addr + block * plane_pitch + row * row_pitch, width * spec.LANES * 2)
+            out[block, row] = np.frombuffer(data, dtype="<u2").reshape(width, spec.LANES)
+    return out.transpose(0, 3, 1, 2).reshape(blocks * spec.LANES, height, width)
+
+
 def tensor_bytes(values):
-    """Blocked rows of an INT8 tensor [blocks*8, height, width] as bytes[block][row]."""
+    """Blocked rows of a tensor [blocks*8, height, width] as bytes[block][row]: INT8 values or FP16 bits (uint16)."""
     lanes, height, width = values.shape
     blocks = lanes // spec.LANES
     data = values.reshape(blocks, spec.LANES, height, width).transpose(0, 2, 3, 1)
-    data = data.astype(np.int64).astype(np.int8).view(np.uint8)
+    if values.dtype == np.uint16:
+        data = np.ascontiguousarray(data).astype("<u2").view(np.uint8)
+    else:
+        data = data.astype(np.int64).astype(np.int8).view(np.uint8)
     return [[data[block, row].tobytes() for row in range(height)] for block in range(blocks)]
 
 
 def write_tensor(memory, addr, row_pitch, plane_pitch, values, row_bytes=None):
-    """Write a blocked INT8 tensor; row_bytes pads each row with zero bytes."""
+    """Write a blocked tensor (INT8 values or FP16 bits); row_bytes pads each row with zero bytes."""
     rows = tensor_bytes(values)
     for block, block_rows in enumerate(rows):
         for row, data in enumerate(block_rows):

@@ -6,10 +6,15 @@ import re
 
 import pytest
 
+import numpy as np
+
+import fp_layer
 import gen_case
 import memimage
+import scalar_fp
 import scalar_ref
 import spec
+import test_fp
 from descriptor import Descriptor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -102,15 +107,21 @@ def test_expected_bytes_match_plain_loops(tmp_path, name, data):
     for index in range(count):
         desc = Descriptor.unpack(memory.read(ring + 128 * index, 128))
         assert desc.check() == 0
+        pixel_bytes = 16 if desc.fmt else 8
         rows = list(
             memimage.tensor_rows(
-                desc.out_addr, desc.out_row_pitch, desc.out_plane_pitch, desc.ob, desc.final_h, desc.final_w, 8
+                desc.out_addr, desc.out_row_pitch, desc.out_plane_pitch, desc.ob, desc.final_h, desc.final_w, pixel_bytes
             )
         )
         if desc.dst_spad:
             continue
         for addr, length in rows:
             covered.update(range(addr, addr + length))
+        if desc.fmt == spec.FMT_FP16:
+            if not desc.src_spad and macs(desc) <= 60000:
+                check_fp16(desc, memory, expected)
+                checked += 1
+            continue
         if desc.src_spad or macs(desc) > 60000:
             continue
         q = scalar_ref.layer(desc, *scalar_ref.from_memory(desc, memory.read))
@@ -126,6 +137,64 @@ def test_expected_bytes_match_plain_loops(tmp_path, name, data):
 
 
 CHECKED = {}
+FP16_MACS = 4000
+
+
+def check_fp16(desc, memory, expected):
+    """Recompute an FP16 layer in exact rationals from its memory image and compare every output byte."""
+    lanes = 8
+    k = 1 if desc.mode in (spec.MODE_1X1, spec.MODE_MATMUL) else 3
+    ib = -(-desc.in_c // lanes)
+
+    def half(addr):
+        return int.from_bytes(memory.read(addr, 2), "little")
+
+    x16 = np.zeros((ib * lanes, desc.in_h, desc.in_w), dtype=np.uint16)
+    for c in range(desc.in_c):
+        for y in range(desc.in_h):
+            for x in range(desc.in_w):
+                addr = desc.in_addr + (c // 8) * desc.in_plane_pitch + y * desc.in_row_pitch + x * 16 + (c % 8) * 2
+                x16[c, y, x] = half(addr)
+    if desc.mode == spec.MODE_DEPTHWISE:
+        w16 = np.zeros((desc.out_c, 3, 3), dtype=np.uint16)
+        for o in range(desc.out_c):
+            for tap in range(9):
+                w16[o, tap // 3, tap % 3] = half(desc.wgt_addr + (o // 8) * 160 + ((o % 8) * 9 + tap) * 2)
+    else:
+        pair = 128 if k == 1 else 1152
+        w16 = np.zeros((desc.out_c, desc.in_c, k, k), dtype=np.uint16)
+        for o in range(desc.out_c):
+            for i in range(desc.in_c):
+                for tap in range(k * k):
+                    addr = desc.wgt_addr + ((o // 8) * ib + i // 8) * pair + (((o % 8) * 8 + i % 8) * k * k + tap) * 2
+                    w16[o, i, tap // k, tap % k] = half(addr)
+    bias = np.array([memory.read(desc.par_addr + 16 * o, 4) for o in range(desc.out_c)]).view("<f4").reshape(-1)
+    scale = np.array([memory.read(desc.par_addr + 16 * o + 4, 4) for o in range(desc.out_c)]).view("<f4").reshape(-1)
+    res16 = None
+    if desc.res:
+        res16 = np.zeros((desc.out_c, desc.out_h, desc.out_w), dtype=np.uint16)
+        for o in range(desc.out_c):
+            for y in range(desc.out_h):
+                for x in range(desc.out_w):
+                    addr = desc.res_addr + (o // 8) * desc.res_plane_pitch + y * desc.res_row_pitch
+                    res16[o, y, x] = half(addr + x * 16 + (o % 8) * 2)
+    if macs(desc) <= FP16_MACS:
+        q = scalar_fp.layer(desc, x16, w16, bias.astype(np.float32), scale.astype(np.float32), res16)
+    else:
+        # Larger layers: the operands decoded here, the numerics of the model
+        records = b"".join(b.tobytes() + s.tobytes() + bytes(8) for b, s in zip(bias, scale))
+        records += bytes(16 * (-(-desc.out_c // 8) * 8 - desc.out_c))
+        full_res = None
+        if res16 is not None:
+            full_res = np.zeros((-(-desc.out_c // 8) * 8,) + res16.shape[1:], dtype=np.uint16)
+            full_res[: desc.out_c] = res16
+        q = fp_layer.run_fp16(desc, x16, test_fp.weight_bytes(desc, w16), records, full_res)
+    for o in range(-(-desc.out_c // 8) * 8):
+        for y in range(desc.final_h):
+            for x in range(desc.final_w):
+                addr = desc.out_addr + (o // 8) * desc.out_plane_pitch + y * desc.out_row_pitch + x * 16 + (o % 8) * 2
+                value = int(q[o][y][x]) if o < desc.out_c else 0
+                assert expected[addr] | (expected[addr + 1] << 8) == value, (o, y, x)
 
 
 def test_plain_loops_reach_most_cases():

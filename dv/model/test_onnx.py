@@ -86,3 +86,85 @@ def test_matmul_integer():
 
 def test_onnx_version_is_known():
     assert onnx.__version__ and onnxruntime.__version__
+
+
+# FP16 layers against onnxruntime's float16 Conv and MatMul
+FP16_CASES = [
+    dict(mode=spec.MODE_DIRECT, in_w=9, in_h=7, in_c=5, out_c=6, pad=1),
+    dict(mode=spec.MODE_DIRECT, in_w=10, in_h=9, in_c=12, out_c=4, stride2=1, pad=1),
+    dict(mode=spec.MODE_F2, in_w=7, in_h=6, in_c=4, out_c=9, pad=1),
+    dict(mode=spec.MODE_F2, in_w=8, in_h=8, in_c=64, out_c=8, pad=0),
+    dict(mode=spec.MODE_F4, in_w=11, in_h=9, in_c=3, out_c=5, pad=1),
+    dict(mode=spec.MODE_F4, in_w=9, in_h=10, in_c=64, out_c=8, pad=1),
+    dict(mode=spec.MODE_DEPTHWISE, in_w=8, in_h=6, in_c=13, out_c=13, pad=1),
+    dict(mode=spec.MODE_DEPTHWISE, in_w=9, in_h=9, in_c=8, out_c=8, stride2=1, pad=1),
+    dict(mode=spec.MODE_1X1, in_w=5, in_h=4, in_c=20, out_c=3),
+    dict(mode=spec.MODE_1X1, in_w=7, in_h=6, in_c=9, out_c=5, stride2=1),
+]
+
+# Bound on |model - onnxruntime|, in units of the sum of |x * w| over the receptive field, on top of one FP16 ulp
+FP16_CROSS_BOUND = 2.0**-14
+
+
+def run_onnx_fp16(op, inputs, attributes, names):
+    nodes = [helper.make_node(op, list(names), ["y"], **attributes)]
+    graph_inputs = [
+        helper.make_tensor_value_info(name, TensorProto.FLOAT16, value.shape) for name, value in zip(names, inputs)
+    ]
+    output = helper.make_tensor_value_info("y", TensorProto.FLOAT16, None)
+    graph = helper.make_graph(nodes, "layer", graph_inputs, [output])
+    model = helper.make_model(graph, opset_imports=[helper.make_opsetid("", 13)])
+    session = onnxruntime.InferenceSession(model.SerializeToString(), providers=["CPUExecutionProvider"])
+    return session.run(None, dict(zip(names, inputs)))[0]
+
+
+def fp16_operands(desc, seed):
+    rng = np.random.default_rng(seed)
+    x = rng.uniform(-1, 1, size=(desc.ib * 8, desc.in_h, desc.in_w)).astype(np.float16)
+    shape = (desc.out_c, 1 if desc.mode == spec.MODE_DEPTHWISE else desc.in_c, desc.kernel, desc.kernel)
+    w = rng.uniform(-1, 1, size=shape).astype(np.float16)
+    return x, w
+
+
+def fp16_model(desc, x, w):
+    """Model output with bias +0, scale 1 and no activation, as FP16 values [OUT_C, OUT_H, OUT_W]."""
+    import test_fp
+
+    weights = w[:, 0] if desc.mode == spec.MODE_DEPTHWISE else w
+    raw = test_fp.weight_bytes(desc, weights.view(np.uint16))
+    params = test_fp.param_bytes(np.zeros(desc.ob * 8), np.ones(desc.ob * 8))
+    out = layer.run_layer(desc, x.view(np.uint16), raw, params)
+    return out[: desc.out_c].view(np.float16)
+
+
+def check_within_bound(desc, model, expected, x, w):
+    # Sum of |x * w| over each output's receptive field, exactly in units of 2^-48
+    weights = np.abs(w.astype(np.float64))
+    weights = weights[:, 0] if desc.mode == spec.MODE_DEPTHWISE else weights
+    inputs = (np.abs(x.astype(np.float64)) * 2**24).astype(np.int64)
+    scale = layer.conv_acc(desc, inputs, (weights * 2**24).astype(np.int64)) / 2.0**48
+    ulp = np.spacing(np.maximum(np.abs(model), np.abs(expected)).astype(np.float16)).astype(np.float64)
+    difference = np.abs(model.astype(np.float64) - expected.astype(np.float64))
+    assert np.all(difference <= ulp + FP16_CROSS_BOUND * scale), float(np.max((difference - ulp) / scale))
+
+
+@pytest.mark.parametrize("fields", FP16_CASES)
+def test_fp16_conv(fields):
+    desc = Descriptor(fmt=spec.FMT_FP16, **fields)
+    x, w = fp16_operands(desc, desc.in_w * 11 + desc.in_c + desc.mode)
+    model = fp16_model(desc, x, w)
+    pad = desc.padding
+    attributes = dict(strides=[desc.stride, desc.stride], kernel_shape=[desc.kernel, desc.kernel], pads=[pad] * 4)
+    if desc.mode == spec.MODE_DEPTHWISE:
+        attributes["group"] = desc.in_c
+    expected = run_onnx_fp16("Conv", [x[None, : desc.in_c], w], attributes, ("x", "w"))[0]
+    assert expected.shape == model.shape
+    check_within_bound(desc, model, expected, x[: desc.in_c], w)
+
+
+def test_fp16_matmul():
+    desc = Descriptor(mode=spec.MODE_MATMUL, fmt=spec.FMT_FP16, in_w=13, in_h=1, in_c=40, out_c=11)
+    x, w = fp16_operands(desc, 77)
+    model = fp16_model(desc, x, w)
+    expected = run_onnx_fp16("MatMul", [x[: desc.in_c, 0].T.copy(), w[:, :, 0, 0].T.copy()], {}, ("a", "b"))
+    check_within_bound(desc, model, expected.T[:, None, :], x[: desc.in_c], w)

@@ -8,9 +8,14 @@ PERF_F2 := measure_56x56_direct_f2
 PERF_BUSY_MIN := 85
 PERF_RATIO_MAX := 0.5
 
-.PHONY: perf
+# Figures reported without a target: FP16 in three modes and the narrow deep INT8 layer
+PERF_REPORTED := measure_fp16_56x56_f2 measure_fp16_56x56_f4 measure_fp16_56x56_direct measure_int8_7x7_2048_f2
 
-perf:
+.PHONY: perf perf-targets perf-reported
+
+perf: perf-targets perf-reported
+
+perf-targets:
 	@mkdir -p $(PERF_DIR)
 	@echo "perf: generating $(PERF_DIRECT) and $(PERF_F2) into $(PERF_DIR)/cases"
 	$(PYTHON) dv/model/gen_case.py --out $(PERF_DIR)/cases dv/tests/cases/$(PERF_DIRECT).json
@@ -52,3 +57,37 @@ perf:
 	    if (bad) exit 1; \
 	    print "perf: both targets met" \
 	  }' $(PERF_DIR)/test/$(PERF_DIRECT).s1.log $(PERF_DIR)/test/$(PERF_F2).s1.log
+
+perf-reported:
+	@mkdir -p $(PERF_DIR)/reported
+	@echo "perf: generating $(PERF_REPORTED) into $(PERF_DIR)/reported/cases"
+	$(PYTHON) dv/model/gen_case.py --out $(PERF_DIR)/reported/cases $(patsubst %,dv/tests/cases/perf/%.json,$(PERF_REPORTED))
+	@for name in $(PERF_REPORTED); do \
+	  printf '%s | dv/tb/tb_top.f | tb_top | pnp_top | 1 | +case=$(PERF_DIR)/reported/cases/%s\n' $$name $$name; \
+	done > $(PERF_DIR)/reported/perf.list
+	@echo "perf: running the reported cases with seed 1"
+	-SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/run_tests.py --lists $(PERF_DIR)/reported/perf.list --known /dev/null \
+		--out $(PERF_DIR)/reported/test --timeout 7200
+	@echo "perf: reading the figures from $(PERF_DIR)/reported/test"
+	@awk ' \
+	  FNR == 1 { n++; name[n] = FILENAME; sub(/.*\//, "", name[n]); sub(/\.s1\.log$$/, "", name[n]) } \
+	  / register 0x050 reads / { cycle_lo[n] = substr($$NF, 2, length($$NF) - 2) } \
+	  / register 0x054 reads / { cycle_hi[n] = substr($$NF, 2, length($$NF) - 2) } \
+	  / register 0x058 reads / { count_lo[n] = substr($$NF, 2, length($$NF) - 2) } \
+	  / register 0x05c reads / { count_hi[n] = substr($$NF, 2, length($$NF) - 2) } \
+	  /^MAC busy: / { busy[n] = $$3; span[n] = $$5 } \
+	  /^TEST PASSED/ { passed[n] = 1 } \
+	  END { \
+	    bad = 0; \
+	    printf "%-28s %10s %10s %10s %11s\n", "case", "cycles", "MAC_BUSY", "span", "busy share"; \
+	    for (i = 1; i <= n; i++) { \
+	      if (!(i in passed) || !(i in cycle_lo) || !(i in count_lo) || !(i in busy) || span[i] + 0 == 0) { \
+	        print "perf: FAILED: " name[i] " did not pass or printed no counters"; bad = 1; continue \
+	      } \
+	      printf "%-28s %10d %10d %10d %10.2f%%\n", name[i], cycle_hi[i] * 4294967296 + cycle_lo[i], \
+	        count_hi[i] * 4294967296 + count_lo[i], span[i], 100 * busy[i] / span[i]; \
+	    } \
+	    if (n != $(words $(PERF_REPORTED))) { print "perf: FAILED: expected $(words $(PERF_REPORTED)) logs, read " n; bad = 1 } \
+	    if (bad) exit 1; \
+	    print "perf: figures reported, no targets" \
+	  }' $(patsubst %,$(PERF_DIR)/reported/test/%.s1.log,$(PERF_REPORTED))
