@@ -22,7 +22,7 @@ module pnp_fp_add
   logic b_inf;
   logic a_larger;
   logic [31:0] bigger;
-  logic [31:0] smaller;
+  logic [30:0] smaller;
   logic [7:0] bigger_exp;
   logic [7:0] smaller_exp;
   logic subtract;
@@ -74,7 +74,7 @@ module pnp_fp_add
   // Order by magnitude, so the difference never goes negative
   assign a_larger = i_a[30:0] >= i_b[30:0];
   assign bigger = a_larger ? i_a : i_b;
-  assign smaller = a_larger ? i_b : i_a;
+  assign smaller = a_larger ? i_b[30:0] : i_a[30:0];
   assign bigger_exp = (bigger[30:23] == '0) ? 8'd1 : bigger[30:23];
   assign smaller_exp = (smaller[30:23] == '0) ? 8'd1 : smaller[30:23];
   assign subtract = i_a[31] != i_b[31];

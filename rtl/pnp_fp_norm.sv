@@ -21,25 +21,29 @@ module pnp_fp_norm #(
   logic [TREE-1:0] empty;
   logic [LZW-1:0] zeros;
   logic signed [IW-1:0] exp_wide;
-  logic signed [IW-1:0] biased;
   logic signed [IW-1:0] subnormal_cut;
   logic [W-1:0] subnormal_bits;
   logic [W-1:0] overflow_bits;
   logic subnormal;
   logic overflow;
-  logic signed [IW-1:0] shift_subnormal;
   logic [W+25:0] normal_field;
   logic [23:0] normal_significand;
   logic normal_guard;
   logic normal_sticky;
-  logic [FW-1:0] subnormal_field;
   logic [W-1:0] below;
   logic guard;
   logic sticky;
-  logic [23:0] significand;
   logic round_up;
   logic [30:0] truncated;
   logic [30:0] ones_below;
+
+  // Keep the full widths. Only part of each is read.
+  // verilator lint_off UNUSEDSIGNAL
+  logic signed [IW-1:0] biased;
+  logic signed [IW-1:0] shift_subnormal;
+  logic [FW-1:0] subnormal_field;
+  logic [23:0] significand;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Count leading zeros in a tree. A one below the magnitude caps the count at W.
   assign padded = {i_mag, 1'b1, {(TREE - W - 1) {1'b0}}};

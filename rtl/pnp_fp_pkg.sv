@@ -9,6 +9,8 @@ package pnp_fp_pkg;
   localparam int unsigned FP_ADD_LAT = 3;
   localparam int unsigned FP_MUL_LAT = 3;
 
+  // Classify without the sign bit
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic fp32_is_nan(input logic [31:0] value);
     return value[30:23] == 8'hFF && value[22:0] != '0;
   endfunction
@@ -16,6 +18,7 @@ package pnp_fp_pkg;
   function automatic logic fp32_is_inf(input logic [31:0] value);
     return value[30:23] == 8'hFF && value[22:0] == '0;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [31:0] fp16_to_fp32(input logic [15:0] value);
     logic [ 4:0] exponent;
@@ -46,7 +49,9 @@ package pnp_fp_pkg;
     logic [7:0] exponent;
     logic [23:0] mantissa;
     logic [4:0] shift;
+    // verilator lint_off UNUSEDSIGNAL
     logic [49:0] field;
+    // verilator lint_on UNUSEDSIGNAL
     logic [10:0] kept;
     logic round_up;
     logic [14:0] magnitude;

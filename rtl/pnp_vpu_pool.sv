@@ -65,9 +65,11 @@ module pnp_vpu_pool
     return value[15] ? ~value : {1'b1, value[14:0]};
   endfunction
 
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic fp16_is_nan(input logic [15:0] value);
     return value[14:10] == 5'h1F && value[9:0] != '0;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [15:0] max4(input logic [15:0] a, input logic [15:0] b,
                                        input logic [15:0] c, input logic [15:0] d);
