@@ -1,6 +1,6 @@
 # Formal checks of the mutant rows that no simulation can see
 
-MUTANT_PROOFS := M21
+MUTANT_PROOFS := M21 M35
 
 .PHONY: mutant-proofs
 

@@ -2,7 +2,7 @@
 """Run the formal checks of the mutants that no simulation can see.
 
 For each row named, the mutant's line is applied to a copy of its file with the
-module renamed <module>_mutant, and every task of dv/mutants/proofs/<id>.sby is
+module or package renamed <name>_mutant, and every task of dv/mutants/proofs/<id>.sby is
 run with SymbiYosys. A task counts only when it ends in PASS.
 """
 import argparse
@@ -23,17 +23,18 @@ def mutant_copy(row, work):
     lines = open(os.path.join(ROOT, row["file"])).read().split("\n")
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        # Follow a line that moved since the draw to its one exact match
+        # Follow a line that moved since the draw to its nearest exact match, as run.py does
         found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(found) != 1:
+        if not found:
             sys.exit(f"{row['id']}: {row['file']}:{row['line']} no longer holds the drawn line")
-        number = found[0]
+        number = min(found, key=lambda i: abs(i - number))
+        print(f"{row['id']}: the drawn line moved to {row['file']}:{number + 1}", flush=True)
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     module = os.path.basename(row["file"])[:-3]
-    text, count = re.subn(rf"^module {module}$", f"module {module}_mutant", "\n".join(lines), flags=re.M)
+    text, count = re.subn(rf"^(module|package) {module}(;?)$", rf"\1 {module}_mutant\2", "\n".join(lines), flags=re.M)
     if count != 1:
-        sys.exit(f"{row['id']}: module {module} not found in {row['file']}")
+        sys.exit(f"{row['id']}: module or package {module} not found in {row['file']}")
     path = os.path.join(work, f"{module}_mutant.sv")
     open(path, "w").write(text)
     return path

@@ -2,18 +2,27 @@
 """Apply each mutant of the table to a copy of the RTL and run its unit's tests.
 
 A mutant is killed when one of its tests fails, the testbench's cycle
-watchdog included. A build error or a wall-clock time-out is no kill.
+watchdog included. A build error or a wall-clock time-out is no kill, and no
+failure counts while the test list fails on the unchanged design.
 """
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+
+
+def skip(folder, names):
+    """Leave out .git, caches and every build folder at the top, as git ignores them."""
+    top = os.path.abspath(folder) == ROOT
+    return {n for n in names if n in (".git", "__pycache__") or (top and n.startswith("build"))}
 
 
 def main():
@@ -21,23 +30,75 @@ def main():
     parser.add_argument("--units", default="", help="comma-separated units to run (default all in the table)")
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--rows", default="", help="comma-separated rows or ranges to run, as M34-M45")
+    parser.add_argument("--rev", default="", help="run on this commit instead of the checkout, as HEAD")
+    parser.add_argument("--overlay", action="append", default=[],
+                        help="with --rev, a file or folder taken from the checkout instead, as dv/itx")
+    parser.add_argument("--jobs", type=int, default=1, help="mutants run at once")
+    parser.add_argument("--test-jobs", type=int, default=os.cpu_count() or 2,
+                        help="simulations at once within one mutant")
     opts = parser.parse_args()
     if not os.environ.get("SIM_CMD"):
         sys.exit("SIM_CMD is not set")
     rows = list(csv.DictReader(open(TABLE), delimiter="\t"))
     wanted = set(filter(None, opts.units.split(",")))
     rows = [r for r in rows if not wanted or r["unit"] in wanted]
+    picked = set()
+    for item in filter(None, opts.rows.split(",")):
+        first, _, last = item.partition("-")
+        picked.update(range(int(first[1:]), int((last or first)[1:]) + 1))
+    rows = [r for r in rows if not picked or int(r["id"][1:]) in picked]
     if not rows:
         sys.exit("no mutants selected")
     waived_path = os.path.join(ROOT, "dv", "mutants", "waived.tsv")
     waived = {r["id"]: r["reason"] for r in csv.DictReader(open(waived_path), delimiter="\t")}
     if len(waived) > 2:
         sys.exit("at most two mutants may be waived")
-    killed = survived = broken = excused = 0
-    for row in rows:
-        work = os.path.join(ROOT, opts.out, row["id"])
+
+    def copy_tree(work):
         shutil.rmtree(work, ignore_errors=True)
-        shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", "build_*", ".git", "__pycache__"))
+        if opts.rev:
+            # Take the committed tree, so that edits in progress in the checkout play no part
+            os.makedirs(work)
+            archive = subprocess.run(["git", "archive", opts.rev], cwd=ROOT, capture_output=True, check=True)
+            subprocess.run(["tar", "-x", "-C", work], input=archive.stdout, check=True)
+            for path in opts.overlay:
+                source = os.path.join(ROOT, path)
+                if os.path.isdir(source):
+                    shutil.copytree(source, os.path.join(work, path), dirs_exist_ok=True, ignore=skip)
+                else:
+                    shutil.copy(source, os.path.join(work, path))
+        else:
+            shutil.copytree(ROOT, work, ignore=skip)
+
+    def run_tests(work, test):
+        cmd = [sys.executable, "dv/run_tests.py", "--lists", f"dv/{test}/tests.list", "--out", "build/test",
+               "--known", "none", "--timeout", str(opts.timeout), "--jobs", str(opts.test_jobs)]
+        return subprocess.run(cmd, cwd=work, capture_output=True, text=True)
+
+    # Generate the test cases once, because the mutants change only the RTL
+    base = os.path.join(ROOT, opts.out, "base")
+    copy_tree(base)
+    print("mutants: generating the test cases", flush=True)
+    subprocess.run(["make", "-s", "cases", "BUILD=build"], cwd=base, check=True, stdout=subprocess.DEVNULL)
+    cases = [n for n in os.listdir(os.path.join(base, "build")) if n != "test"]
+
+    # Check that every test list passes on the unchanged design, or no failure can count as a kill
+    tests = sorted({r["test"] for r in rows})
+    print(f"mutants: running {', '.join(tests)} on the unchanged design", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
+        results = dict(zip(tests, pool.map(lambda t: run_tests(base, t), tests)))
+    clean = {t for t, proc in results.items() if proc.returncode == 0}
+    for test in tests:
+        print(f"{'PASS' if test in clean else 'FAIL':8} dv/{test}/tests.list on the unchanged design", flush=True)
+
+    def run(row):
+        if row["test"] not in clean:
+            return "NO-BASE", f"dv/{row['test']}/tests.list fails without the mutant"
+        work = os.path.join(ROOT, opts.out, row["id"])
+        copy_tree(work)
+        for name in cases:
+            shutil.copytree(os.path.join(base, "build", name), os.path.join(work, "build", name))
         target = os.path.join(work, row["file"])
         lines = open(target).read().split("\n")
         number = int(row["line"]) - 1
@@ -46,16 +107,14 @@ def main():
             found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
             number = min(found, key=lambda i: abs(i - number)) if found else len(lines)
         if number >= len(lines):
-            print(f"GONE     {row['id']} {row['file']}:{row['line']} no longer holds the drawn line", flush=True)
-            broken += 1
-            continue
+            shutil.rmtree(work, ignore_errors=True)
+            return "GONE", "no longer holds the drawn line"
         indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
         lines[number] = indent + row["new"]
         open(target, "w").write("\n".join(lines))
-        lists = f"dv/{row['test']}/tests.list"
-        cmd = [sys.executable, "dv/run_tests.py", "--lists", lists, "--out", "build/test", "--known", "none",
-               "--timeout", str(opts.timeout)]
-        proc = subprocess.run(cmd, cwd=work, capture_output=True, text=True)
+        start = time.monotonic()
+        proc = run_tests(work, row["test"])
+        seconds = time.monotonic() - start
         text = proc.stdout + proc.stderr
         state = "SURVIVED"
         if proc.returncode != 0:
@@ -70,13 +129,26 @@ def main():
                         break
         if state == "SURVIVED" and row["id"] in waived:
             state = "WAIVED"
-        killed += state == "KILLED"
-        survived += state == "SURVIVED"
-        excused += state == "WAIVED"
-        broken += state == "BROKEN"
-        print(f"{state:8} {row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}", flush=True)
-        shutil.rmtree(work, ignore_errors=True)
-    print(f"mutants: {killed} killed, {survived} survived, {excused} waived, {broken} not built or gone")
+        # Keep the copy of a mutant that was not killed for its diagnosis
+        if state == "KILLED":
+            shutil.rmtree(work, ignore_errors=True)
+        return state, f"{seconds:.0f} s"
+
+    # Run the mutants, at most opts.jobs at a time, each on its own copy
+    states = {}
+    with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
+        futures = {pool.submit(run, row): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            state, note = future.result()
+            states[row["id"]] = state
+            print(f"{state:8} {row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']} ({note})",
+                  flush=True)
+    killed = sum(s == "KILLED" for s in states.values())
+    survived = sum(s == "SURVIVED" for s in states.values())
+    excused = sum(s == "WAIVED" for s in states.values())
+    broken = sum(s in ("BROKEN", "GONE", "NO-BASE") for s in states.values())
+    print(f"mutants: {killed} killed, {survived} survived, {excused} waived, {broken} not built, gone or without a clean base")
     return 1 if survived or broken else 0
 
 
