@@ -100,6 +100,9 @@ module pnp_vpu
   logic [$clog2(PAR_WORDS)-1:0] par_rd_r;
   logic [$clog2(PAR_WORDS):0] par_got_r;
   logic signed [CORR_W-1:0] zp_term_r[LANES];
+  logic signed [7:0] zp_op_r;
+  wsums_t wsum_op_r;
+  logic zp_ready_r;
   wsums_t wsum_r[2];
   logic [1:0] wsum_full_r;
   logic setup_buf;
@@ -143,6 +146,7 @@ module pnp_vpu
   logic [LAT:1] pv_r;
   logic [LAT:0] pctx;
   logic [LAT:1] pctx_r;
+  logic signed [31:0] lane_mult_r[LANES];
   logic [X_W-1:0] px_r[LAT+1];
   logic [Y_W-1:0] py_r[LAT+1];
   logic [LAT:1] pquad_r;
@@ -297,7 +301,7 @@ module pnp_vpu
   // Every job takes one weight-sum word; an FP16 job ignores its value
   assign take_wsum = ((setup_r == SETUP_READ) | (setup_r == SETUP_WAIT)) & ~wsum_taken_r
       & wsum_full_r[setup_buf];
-  assign setup_done = (setup_r == SETUP_WAIT) & wsum_taken_r & (par_got_r == ($clog2(
+  assign setup_done = (setup_r == SETUP_WAIT) & zp_ready_r & (par_got_r == ($clog2(
       PAR_WORDS
   ) + 1)'(PAR_WORDS));
 
@@ -331,12 +335,14 @@ module pnp_vpu
       par_rd_r <= '0;
       par_got_r <= '0;
       wsum_taken_r <= 1'b0;
+      zp_ready_r <= 1'b0;
     end else if (i_clear) begin
       setup_r <= SETUP_IDLE;
       setup_ctx_r <= 1'b0;
       par_rd_r <= '0;
       par_got_r <= '0;
       wsum_taken_r <= 1'b0;
+      zp_ready_r <= 1'b0;
     end else begin
       if (i_pbr_rvalid) begin
         par_got_r <= par_got_r + 1'b1;
@@ -344,6 +350,7 @@ module pnp_vpu
       if (take_wsum) begin
         wsum_taken_r <= 1'b1;
       end
+      zp_ready_r <= wsum_taken_r;
       case (setup_r)
         SETUP_IDLE: begin
           if (in_claim) begin
@@ -352,6 +359,7 @@ module pnp_vpu
             par_rd_r <= '0;
             par_got_r <= '0;
             wsum_taken_r <= 1'b0;
+            zp_ready_r <= 1'b0;
           end
         end
         SETUP_READ: begin
@@ -383,9 +391,15 @@ module pnp_vpu
         ctx_shift_r[setup_ctx_r][2*par_got_r[1:0]+h] <= i_pbr_rdata[128*h+64+:6];
       end
     end
+    // Register the operands first, because the context and buffer selects
+    // ahead of the product miss the clock in the whole design
     if (take_wsum) begin
+      zp_op_r   <= ctx_job_r[setup_ctx_r].post.zp_in;
+      wsum_op_r <= wsum_r[setup_buf];
+    end
+    if (wsum_taken_r && !zp_ready_r) begin
       for (int o = 0; o < LANES; o++) begin
-        zp_term_r[o] <= CORR_W'(ctx_job_r[setup_ctx_r].post.zp_in) * CORR_W'(wsum_r[setup_buf][o]);
+        zp_term_r[o] <= CORR_W'(zp_op_r) * CORR_W'(wsum_op_r[o]);
       end
     end
     if (setup_done) begin
@@ -549,6 +563,14 @@ module pnp_vpu
     prow_r[2] <= ctx_out_base_r[pctx[1]] + prow_r[1];
   end
 
+  // Select the stage-2 multipliers a cycle early, so that the context select
+  // and its fan-out stay off the path into the partial products
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      lane_mult_r[l] <= ctx_mult_r[pctx[1]][l];
+    end
+  end
+
   // Arithmetic lanes
   for (genvar p = 0; p < DRAIN_PX; p++) begin : g_pixel
     for (genvar l = 0; l < LANES; l++) begin : g_lane
@@ -559,7 +581,7 @@ module pnp_vpu
           .i_corr(ctx_corr_r[pctx[0]][l]),
           .i_zp_res(stage_job[0].post.zp_res),
           .i_res_mult(stage_job[1].post.res_mult),
-          .i_mult(ctx_mult_r[pctx[2]][l]),
+          .i_mult(lane_mult_r[l]),
           .i_res_shift_first(stage_job[3].post.res_shift),
           .i_res_shift_last(stage_job[4].post.res_shift),
           .i_shift_first(ctx_shift_r[pctx[6]][l]),
