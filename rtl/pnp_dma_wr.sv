@@ -119,6 +119,9 @@ module pnp_dma_wr
   logic [$clog2(W_DEPTH):0] wout_count;
   wbeat_t wout_head;
   wbeat_t wout_in;
+  logic w_out_valid_r;
+  wbeat_t w_out_r;
+  logic w_out_load;
   logic [AXI_DW+AXI_SW-1:0] ram_rdata;
   logic w_fire;
   logic b_fire;
@@ -287,7 +290,8 @@ module pnp_dma_wr
   assign wout_in.strb = ram_rdata[AXI_DW+:AXI_SW];
   assign wout_in.data = ram_rdata[AXI_DW-1:0];
   assign wout_in.last = ram_rd_last_r;
-  assign w_fire = !wout_empty && i_axi_wready;
+  assign w_fire = w_out_valid_r && i_axi_wready;
+  assign w_out_load = !wout_empty && (!w_out_valid_r || i_axi_wready);
 
   pnp_fifo #(
       .WIDTH($bits(wbeat_t)),
@@ -298,12 +302,30 @@ module pnp_dma_wr
       .i_clear(1'b0),
       .i_push (ram_rd_pending_r),
       .i_data (wout_in),
-      .i_pop  (w_fire),
+      .i_pop  (w_out_load),
       .o_data (wout_head),
       .o_empty(wout_empty),
       .o_full (),
       .o_count(wout_count)
   );
+
+  // Drive the data channel from a register, because the FIFO's read select
+  // fans out to every data bit and misses the clock at the output port
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_out_valid_r <= 1'b0;
+    end else if (w_out_load) begin
+      w_out_valid_r <= 1'b1;
+    end else if (w_fire) begin
+      w_out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (w_out_load) begin
+      w_out_r <= wout_head;
+    end
+  end
 
   // Store tasks: done when every issued burst has its response
   assign trk_head = trk_rd_r[TAG_W-1:0];
@@ -370,10 +392,10 @@ module pnp_dma_wr
   assign o_axi_awaddr = aw_addr_r;
   assign o_axi_awlen = 8'(aw_len_r);
   assign o_axi_awvalid = aw_valid_r && i_axi_rst_n;
-  assign o_axi_wdata = wout_head.data;
-  assign o_axi_wstrb = wout_head.strb;
-  assign o_axi_wlast = wout_head.last;
-  assign o_axi_wvalid = !wout_empty && i_axi_rst_n;
+  assign o_axi_wdata = w_out_r.data;
+  assign o_axi_wstrb = w_out_r.strb;
+  assign o_axi_wlast = w_out_r.last;
+  assign o_axi_wvalid = w_out_valid_r && i_axi_rst_n;
   assign o_axi_bready = i_axi_rst_n;
   assign o_done_valid = done_valid_r;
   assign o_done_idx = done_idx_r;
@@ -381,7 +403,7 @@ module pnp_dma_wr
   assign o_err_valid = err_valid_r;
   assign o_err = err_r;
   assign o_idle = (busy_r == '0) && aw_empty && (trk_wr_r == trk_rd_r) && !aw_valid_r &&
-      wq_empty && !w_active_r && wout_empty && !ram_rd_pending_r;
+      wq_empty && !w_active_r && wout_empty && !w_out_valid_r && !ram_rd_pending_r;
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> busy_r[b_slot] &&
                    (i_axi_bid < AXI_IDW'(WR_SLOTS)))
