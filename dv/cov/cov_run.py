@@ -56,6 +56,16 @@ def first_seed_cases(pattern):
     return cases
 
 
+def read_skips(path):
+    """Testbenches not built for coverage: file list | top | reason."""
+    skips = {}
+    for line in open(path):
+        if line.strip() and not line.startswith("#"):
+            flist, top, why = (word.strip() for word in line.split("|", 2))
+            skips[(flist, top)] = why
+    return skips
+
+
 def build(key, outdir, jobs):
     """Verilate and compile one testbench; return (key, binary or None, seconds, log)."""
     flist, top = key
@@ -85,6 +95,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--exclusions", default="dv/cov/exclusions.list")
+    parser.add_argument("--skips", default="dv/cov/skipped_benches.list")
     parser.add_argument("--target", type=float, default=90.0)
     opts = parser.parse_args()
 
@@ -105,6 +116,12 @@ def main():
     cases = first_seed_cases(opts.lists)
     if not cases:
         sys.exit("cov: no test cases registered")
+    # Leave out the testbenches that the skip list names, each with its reason
+    skipped = read_skips(os.path.join(ROOT, opts.skips))
+    for (flist, top), why in sorted(skipped.items()):
+        count = sum(1 for c in cases if (c[1], c[2]) == (flist, top))
+        print(f"cov: skipped {top} from {flist} ({count} cases): {why}", flush=True)
+    cases = [c for c in cases if (c[1], c[2]) not in skipped]
     known = run_tests.read_known(os.path.join(ROOT, opts.known))
     # Start the slowest builds first, by the times of the last run
     times_path = os.path.join(outdir, "obj", "build_times.json")
