@@ -69,6 +69,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--filter", default="")
+    parser.add_argument("--stop-on-fail", action="store_true",
+                        help="start no further case after the first unexpected failure")
     opts = parser.parse_args()
     template = os.environ.get("SIM_CMD")
     if not template:
@@ -80,9 +82,12 @@ def main():
     outdir = os.path.join(ROOT, opts.out)
     os.makedirs(outdir, exist_ok=True)
     passed = failed = xfail = xpass = 0
+    skipped = 0
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
         futures = [pool.submit(run_case, c, template, outdir, opts.timeout) for c in cases]
         for future in concurrent.futures.as_completed(futures):
+            if future.cancelled():
+                continue
             name, ok, secs, log = future.result()
             base = name.rsplit(".s", 1)[0]
             if base in known:
@@ -94,6 +99,10 @@ def main():
                 passed += ok
                 failed += not ok
             print(f"{state:5} {name} ({secs:.0f} s){'' if ok else '  log: ' + os.path.relpath(log, ROOT)}", flush=True)
+            if opts.stop_on_fail and failed and not skipped:
+                skipped = sum(f.cancel() for f in futures)
+    if skipped:
+        print(f"stopped after the first failure: {skipped} cases not run")
     print(f"known failing: {xfail} still failing, {xpass} now passing")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0

@@ -71,9 +71,11 @@ def main():
         else:
             shutil.copytree(ROOT, work, ignore=skip)
 
-    def run_tests(work, test):
+    def run_tests(work, test, stop_on_fail=False):
         cmd = [sys.executable, "dv/run_tests.py", "--lists", f"dv/{test}/tests.list", "--out", "build/test",
                "--known", "none", "--timeout", str(opts.timeout), "--jobs", str(opts.test_jobs)]
+        if stop_on_fail:
+            cmd.append("--stop-on-fail")
         return subprocess.run(cmd, cwd=work, capture_output=True, text=True)
 
     # Generate the test cases once, because the mutants change only the RTL
@@ -113,7 +115,8 @@ def main():
         lines[number] = indent + row["new"]
         open(target, "w").write("\n".join(lines))
         start = time.monotonic()
-        proc = run_tests(work, row["test"])
+        # A kill needs only one failing case, so the rest of the list is not started
+        proc = run_tests(work, row["test"], stop_on_fail=True)
         seconds = time.monotonic() - start
         text = proc.stdout + proc.stderr
         state = "SURVIVED"
