@@ -130,6 +130,32 @@ post-processing takes one beat a cycle. If a drain is still running when the
 other buffer completes, the sequencer holds the next accumulation's first
 step.
 
+FP16 datapath
+-------------
+
+An FP16 step holds the array for four cycles. The input transform copies the
+whole window, then feeds two lanes a cycle through two exact transform lanes
+(fixed point in units of 2^-24, rounded once to FP32), so V is complete at
+the end of the step. F(4x4) fetches its 6x6 window in three beats and reuses
+the two columns that neighbouring tiles share, and delivers the round's 16
+positions (4 in round 2, the other groups carry +0).
+
+In the array each group works as 2 output channels by 8 lanes. Four 12x12
+cells in unsigned mode form one 24x24 significand multiplier, and the eight
+products of a channel go through one fused sum with three guard bits and a
+jammed sticky bit. The array collects the eight channels of a step and hands
+the accumulator one row, as in INT8.
+
+The accumulator adds FP32 dot products with one rounding per update. In
+F(4x4) a batch has 16 tiles, and tile t of round r uses row ``16*r + t``, so
+write or add stays a per-row decision. The FP32 output transform is a fused
+sum per output pixel, eight channels a cycle, one pixel a beat. Direct FP16
+modes send the accumulator values through the same path as single terms.
+
+At a change of format between consecutive layers the sequencer holds the
+first step of the new format until every step of the old one has left the
+array, so the two latencies never meet at the accumulator.
+
 Scratchpad
 ----------
 

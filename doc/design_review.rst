@@ -21,17 +21,17 @@ written yet is marked so and listed in the known issues.
      - FP16 F(4x4): only position round 0 of a batch's first pass writes its rows, so rounds 1 and 2 add to old sums or reset garbage
      - data corruption
      - write or add is decided per accumulator row: the first pass that reaches a row writes it
-     - not yet written (F(4x4) layer with several batches and output blocks from random RAM contents)
+     - ``fp16_f4_batches_blocks`` (random RAM contents), ``acc_fp_f4_stale``
    * - 2
      - FP16 Winograd with transformed operands rounded to FP16 misses the accuracy bounds (2^-5.8 in F(4x4) at 3 channels, 2^-8.3 in F(2x2) at 1 channel)
      - target miss
      - transformed operands are FP32 (8-bit exponent, 24-bit significand); four cells form one exact 24x24 multiplier per lane
-     - not yet written (accuracy runs at 1, 3, 8 and 64 input channels)
+     - ``make accuracy`` at 1, 3, 8 and 64 input channels, both tile sizes
    * - 3
      - FP16 F(4x4) with finite inputs of magnitude 700: a transformed value of 70,000 overflows FP16
      - data corruption
      - as 2: the FP32 operand holds it
-     - not yet written (largest finite FP16 inputs)
+     - ``fp16_f4_max_inputs``, ``itx_fp16_special``
    * - 4
      - streaming chunks: block 1's first chunk waits for WGT0, which the same batch task still holds
      - hang
@@ -61,7 +61,7 @@ written yet is marked so and listed in the known issues.
      - 7x7x2,048 to 512 F(2x2): parameters inside a weight half push two 1x1 blocks of 8,192 channels over
      - target miss
      - word-granular rows; parameters in their own buffer
-     - not yet written (narrow deep layer, array-busy figure)
+     - ``measure_int8_7x7_2048_f2`` in ``make perf``: 14.5% array busy, listed in the known issues
    * - 10
      - 1x1 INT8 with 16 input channels: 192-cycle passes against a 256-cycle drain
      - throughput, no target
@@ -71,7 +71,7 @@ written yet is marked so and listed in the known issues.
      - an FP16 layer followed by an INT8 layer: 2-stage INT8 results meet the last 4-stage FP16 results in the accumulator
      - data corruption
      - one latency into the accumulator, or the sequencer empties the array at a format change
-     - not yet written (FP16 then INT8 without fence)
+     - ``fp16_then_int8``, ``int8_then_fp16``, ``seq_format``, ``acc_fp_mixed_tight``
    * - 12
      - layer B loads into a region that layer A's OUT slot will still be written to: the slot was FREE between bands, so B's region check passed once and was never repeated
      - data corruption
@@ -96,7 +96,7 @@ written yet is marked so and listed in the known issues.
      - FP16 depthwise with a diagonal weight set: infinity times an off-diagonal zero is NaN and spreads to all eight channels
      - data corruption
      - off-diagonal products are forced to +0 in depthwise mode; the model computes each channel alone
-     - not yet written (FP16 depthwise with an infinite input)
+     - ``fp16_depthwise_inf``, ``mac_fp_directed``
 
 Review of the FP16 plan
 -----------------------
@@ -104,7 +104,7 @@ Review of the FP16 plan
 After the INT8 datapath was built, the FP16 plan was reviewed once more by a
 reviewer who had the requirements, the plan and the FP16 numerics of the
 interface specification, and who worked FP16 cases through them. The tests
-named here are written together with the FP16 datapath.
+named here were written with the FP16 datapath.
 
 .. list-table::
    :header-rows: 1
@@ -119,27 +119,27 @@ named here are written together with the FP16 datapath.
      - FP16 accumulation as first planned, two lanes a cycle with each pair sum added to the FP32 accumulator: one FP32 addition a cycle feeds one running sum, and one accumulator row is read, added and written in four consecutive cycles
      - cannot meet timing
      - a position group works as 2 output channels by 8 lanes, the eight products of each channel form one fused dot product, and the accumulator makes one read-modify-write per row per step
-     - unit synthesis of the array and the accumulator at 400 MHz (``make synth-units``); the accumulator's hazard assertions in the FP16 unit tests of the accumulator
+     - unit synthesis of the array and the accumulator at 400 MHz (``make synth-units``); the accumulator's hazard assertions in ``acc_fp_random`` and ``acc_fp_full_rate``
    * - 18
      - 1x1 FP16 with x = [1, 2^-11, 2^-12, 0, 2^-12, 0, 2^-12, 0] and w = [1, 1, 2^-12, 0, 2^-12, 0, 2^-12, 0]: rounding each pair sum gives 0x3C00, a fused sum gives 0x3C01. A bias of -0 gives -0 or +0 depending on whether the first pass writes or adds
      - model and RTL disagree
      - the specification fixes the fused sum (anchor, guard bits, sticky bit with negative addends, sign of zero, special values) and one operand width, 24-bit significands on cells with an unsigned mode, before model or RTL is written
-     - both cases as directed FP16 unit tests of the array and accumulator and as top-level FP16 cases
+     - ``mac_fp_directed``, ``acc_fp_directed``, ``fp16_review_fused_sum``, and the model's own checks
    * - 19
      - NaN through ReLU: the rule t > 0 ? t : +0 turns NaN into +0, while the special-value rule keeps NaN. A model that computes B^T d B as matrix products multiplies the zero coefficients by NaN and spreads it to all four outputs of an F(2x2) tile
      - model and RTL disagree
      - ReLU and ReLU6 pass NaN, and terms with a zero coefficient in B, G and A are left out. The specification states both.
-     - top-level FP16 cases with NaN and infinite inputs under every activation, and with a NaN at a tile corner
+     - ``fp16_specials_none``, ``fp16_specials_relu``, ``fp16_specials_relu6``, ``fp16_specials_leaky``, ``fp16_nan_tile_corner``
    * - 20
      - FP16 F(4x4), 960 pixels wide, 64 to 64 channels: the two input regions need 92,352 words in the resident order, or 72,984 with the output region in the streaming order, against the 65,536 words of the scratchpad. FP16 F(2x2) with a residual fails as well
      - layer rejected
      - column strips with halo columns, the strip width given by the descriptor
-     - top-level cases of wide FP16 F(4x4) and F(2x2) layers with a residual, and of an INT8 F(2x2) layer 1,920 pixels wide with a residual
+     - ``strip_wide_f4_960``, ``strip_wide_f2_960_res``, ``strip_wide_int8_1920_res``, ``seq_strip``
    * - 21
      - F(4x4) with 64-tile batches: 64 tiles of 36 positions need 2,304 accumulator rows per channel block against 1,024
      - requirement not met
      - F(4x4) batches hold 16 tiles. The specification states this departure from the 64-tile batch of the requirements, with its reason.
-     - top-level F(4x4) cases with several batches and output blocks
+     - ``fp16_f4_batches_blocks``, ``fp16_f4_segments``, ``seq_wino4``
 
 The reviewer also found these to hold:
 

@@ -9,18 +9,8 @@ in ``dv/tests/known_failing.list`` so that it does not fail ``make test``.
 Features not built
 ------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Feature
-     - State
-   * - FP16 datapath
-     - FP16 direct and Winograd layers, FP32 accumulation, the FP16 post-processing and output are specified in the interface specification but not built. The input transform, kernel transform, array, accumulator and post-processing fire an assertion on an FP16 step or job. The descriptor checks accept FP16 descriptors, and the layer's results are undefined.
-   * - F(4x4,3x3)
-     - specified, not built (FP16 only). The sequencer issues its passes; the datapath units do not compute it.
-   * - Design review findings 1, 2, 3, 9, 11 and 16
-     - their tests need the FP16 path or F(4x4) and are not written yet.
+Every feature of the requirements is built. No test fails, so
+``dv/tests/known_failing.list`` is empty.
 
 Weaknesses
 ----------
@@ -38,7 +28,7 @@ Weaknesses
    * - 1x1 layers with few input channels
      - the 1x1 INT8 layer with 16 input channels keeps the array busy in 41.2% of cycles (``measure_1x1_c16``), below the 50 to 75% that the pass-versus-drain limit of design review finding 10 allows. No requirement sets a figure for it.
    * - Short passes
-     - the sequencer issues a swap step only after the kernel transform reports a full shadow set, and the set refills only after the swap reaches the array, so passes shorter than about 20 steps leave bubbles. F(2x2) and direct batches of 56 to 64 tiles are unaffected; 16-tile F(4x4) batches will be.
+     - the sequencer issues a swap step only after the kernel transform reports a full shadow set, and the set refills only after the swap reaches the array, so passes shorter than about 20 steps leave bubbles. F(2x2) and direct batches of 56 to 64 tiles are unaffected; 16-tile FP16 F(4x4) passes take 64 array cycles against about 33 for their weight set, so they are unaffected too (98.3% busy in ``measure_fp16_56x56_f4``).
    * - Post-processing write lanes
      - the post-processing uses two of its four scratchpad write lanes in INT8, so grant stalls are absorbed less well than they could be.
    * - Input-transform waits
@@ -51,6 +41,16 @@ Weaknesses
      - ``dma_task_t.lane_mask`` and ``kreq_t.dw_lane`` have no specified meaning; the DMA and the kernel transform ignore them.
    * - No load lookahead across layers
      - a layer's first band loads only after the previous layer has issued all its tasks, so back-to-back layers leave the array idle at the boundary. No measured case covers this.
+   * - Narrow deep INT8 layer
+     - the 7x7, 2,048-to-512-channel F(2x2) layer of design review finding 9 keeps the array busy in 14.5% of its 1,836,836 cycles (``measure_int8_7x7_2048_f2`` in ``make perf``). Its weights alone take about 295,000 cycles of the read port, so the cause is elsewhere in the streaming order and has not been found. No requirement sets a figure.
+   * - First F(4x4) tile of a pass
+     - it reads 36 scratchpad words, which fit the four cycles of an FP16 step only at a row pitch of 4 modulo 16 with every request granted. Other pitches, or grants lost to the DMA, stall the array. FP16 stride-2 direct windows put 16 words on 8 banks and need two of the step's four cycles.
+   * - Late weight requests in FP16
+     - the kernel transform's worst case of 43 cycles from swap to full set assumes that the sequencer queues the next request as soon as a staging slot frees. A request that arrives only at the swap would need about 60 cycles, close to the 64 cycles of a 16-tile F(4x4) pass. This is not checked at the top level.
+   * - Format change spacing at the top level
+     - the accumulator needs an INT8 step to arrive at least 7 cycles after the last FP16 step. The sequencer's flush gives that, and the accumulator's bench checks the tight spacing (``acc_fp_mixed_tight``), but the top-level cases ``fp16_then_int8`` and ``int8_then_fp16`` see several hundred cycles between the layers, so they never test the tight case.
+   * - Large files
+     - ``pnp_seq_tiler.sv`` (about 680 lines of logic), ``pnp_acc.sv`` and ``pnp_vpu.sv`` (about 850 lines each) are past the 600-line guideline for splitting a module. The input transform's fetch and the kernel transform's sum still hold inline FIFOs that could use the shared ``pnp_fifo``.
 
 Synthesis and layout
 --------------------
@@ -65,11 +65,13 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Item
      - State
    * - Full-size synthesis (``make synth``)
-     - not run since the last fix. The first attempt found the accumulator's row queue and the post-processing's output and beat queues to be arrays over 4,096 bits outside the RAM wrappers, and an accumulator path 91.6 ps short (``t2_step_r`` to ``t3_sum_r``). The second attempt keeps those queues in registers and takes the write-or-add choice one stage earlier: the accumulator alone now has 24.9 ps of slack and the post-processing 0.8 ps, both at the normal memory limit. An exploratory top run before the fix reached 1,132,020 cells and 648,274 um2 and was stopped by the machine's memory limit before its reports.
+     - misses 400 MHz by 170 ps at the slow corner. Each unit is synthesized apart, because a flat run of the full design did not fit the machine's 24 GiB, and the whole design is timed across the unit borders. The run takes about 5 minutes and 5 GB: 2,528,901 cells and 830,632 um2. The worst paths are inside the post-processing (the beat queue's read select into the lane sums, the FP32 multiplier's first stage) and are about 190 ps harsher there than in the unit's own run. Failing paths across unit borders: input transform ``req_addr_r`` through the scratchpad arbiter and back (-37.1 ps), array ``o_p_step`` and ``o_p_data`` into the accumulator (-28.7 and -13.8 ps), post-processing ``o_job_done`` into the sequencer (-11.7 ps), command processor ``o_apb_prdata`` to the port (-7.5 ps), ``o_drop_idx`` into the DMA (-5.1 ps) and ``o_fetch_addr`` (-1.5 ps). One round of fixes (post-processing zero-point operands and lane multipliers, the AXI W channel from a register) took the whole design from -177 to -170 ps. No clock was relaxed and no exception added.
+   * - Per unit in the full-size run
+     - cells, area in um2 and worst slack in ps: cmd 6,301, 893, -1.5; dma 68,657, 13,772, +10.2; spad 67,963, 451,574, +3.6; seq 46,463, 6,644, +0.3; itx 190,440, 25,996, -37.1; ktx 311,856, 41,678, +2.9; mac 993,870, 133,873, -28.7; acc 411,938, 94,024, +26.5; vpu 431,411, 62,177, -11.7.
    * - Unit synthesis (``make synth-units``)
-     - cmd 14.7 ps, dma 5.0 ps, spad 511 ps, seq 11.1 ps, itx 102 ps, ktx 120 ps, mac 10.7 ps, acc 24.9 ps, vpu 0.8 ps of slack (each unit run alone). The post-processing's worst path runs from the output zero point through a 33-bit add and the saturation; its margin is too thin to survive layout. Margins under 15 ps are listed so that later changes watch them.
+     - each unit alone has positive slack: seq 6.7 ps, itx 5.0 ps, ktx 24.5 ps, mac 13.5 ps, acc 16.3 ps, vpu 8.9 ps, and the FP library's adder 21.6 ps, multiplier 2.7 ps and rounding stage 13.0 ps. These margins are thin and listed so that later changes watch them; the synthesis tool spends spare time on area, so its slack is always near zero.
    * - Layout (``make pnr``)
-     - itx, seq, ktx and mac route with no router DRC violation and positive setup and hold slack at both corners, and their routed netlists are proved equal to the RTL (``make equiv``). cmd fails hold at the fast corner by 75.9 ps on output ports, because one virtual-clock latency serves both corners. dma ends with 219 to 616 router DRC violations near its top edge, cause not found. spad stops at global route with congestion (288 macros at 45% utilization). acc and vpu were not laid out, and the design was not laid out whole.
+     - cmd, itx, seq, ktx and mac route with no router DRC violation and positive setup and hold slack at both corners (cmd: setup 462 ps and 1,050 ps, hold 25.8 ps and 9.2 ps at the slow and fast corners, after the ports got their own minimum and maximum delays). The itx, ktx and mac layouts predate the FP16 datapath and were not rerun. dma ends with 219 to 616 router DRC violations near its top edge, cause not found. spad stops at global route with congestion (288 macros at 45% utilization). acc and vpu were not laid out, and the design was not laid out whole.
    * - Netlist simulation
      - the synthesized netlist has not run a top-level test, and the check that it leaves reset with every control output known, starting from X, has not been run.
    * - Macro timing
@@ -84,15 +86,19 @@ Verification limits
 
    * - Item
      - Reason
-   * - Scoreboard proofs are bounded
-     - the scoreboard proofs of ``make formal`` start from states taken from two fixed INT8 layers (F(2x2) with residual, direct streaming) and run 20 to 24 cycles. They cover no FP16 or F(4x4) layer, no other shape and no error drop other than an invalid descriptor. The command processor's ordering proofs close by k-induction. An unbounded scoreboard proof would need the scoreboard split into its own module.
-   * - Waived mutant
-     - M21 (reset value of the post-processing's context claim) survives every test and is waived as equivalent: the invariant that makes it so is proved by k-induction, but the outputs of the design and the mutant are compared only to depth 12 (``make mutant-proofs``).
+   * - Layer-shaped proofs are bounded
+     - the scoreboard module's ownership and progress properties are proved unbounded by k-induction under free inputs (``seq_sb``). The older layer-shaped proofs, which start from two fixed INT8 layers and run 20 to 24 cycles, are kept and stay bounded.
+   * - Waived mutants
+     - M21 (reset value of the post-processing's context claim) survives every test and is waived as equivalent: the invariant that makes it so is proved by k-induction, but the outputs of the design and the mutant are compared only to depth 12 (``make mutant-proofs``). M35 changes a first value that every branch of the following case overwrites; a proof shows that both versions of the function return the same result for every input. The twelve rows drawn over the FP16 lines fell in the accumulator, the input transform and the FP library only.
    * - Mutant killed by an assertion
      - M18 (reset value of an accumulator pipeline flag) writes stale data into a row that every accumulation overwrites before reading it. Only the accumulator's row-hazard assertion sees it.
    * - Two-state reads out of range
      - the simulator's two-state mode wraps a read outside an unpacked array to a valid entry instead of X, so such faults are seen only by the four-state tests (``itx_four_state``).
    * - Coverage counting
-     - hits made while reset is asserted count, and Verilator counts neither continuous assignments as lines nor the case arms of a function called from a continuous assignment (``subs_of`` in the compute sequencer shows three arms as missed although every layer runs them). The three FP16 cover points are waived until the FP16 datapath exists.
+     - hits made while reset is asserted count, and Verilator counts neither continuous assignments as lines nor the case arms of a function called from a continuous assignment (``subs_of`` in the compute sequencer shows three arms as missed although every layer runs them).
+   * - Kernel transform bench not in coverage
+     - Verilator inlines the bench's per-cycle tasks at every call site into one coroutine of 3.2 million lines of C++, which did not compile in 13 minutes, so ``make coverage`` skips that bench (``dv/cov/skipped_benches.list``) and counts the kernel transform's lines from the top-level runs. The bench runs in ``make test`` under the project's simulator.
+   * - Accuracy from RTL runs
+     - the testbench has no memory dump, so the RTL figure of ``make accuracy`` reads the output bytes of top-level runs that passed the bit-exact check against the model. A run that fails gives no figure and fails the target.
    * - Cases the script cannot target
      - the same-cycle APB and hardware updates, abort in the completion cycle and PROD_IDX written during an abort are checked in the command processor's unit bench only; no top-level script can time them.

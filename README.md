@@ -2,8 +2,9 @@
 
 Polder-NPU is a Winograd convolution accelerator for an ADAS vision SoC. It
 runs one convolution layer per descriptor from a ring in memory, with 1,024
-INT8 multiply-accumulate cells, a 1 MiB activation scratchpad, a 256 KiB
-weight buffer, a 256-bit AXI4 master and an APB4 register slave.
+INT8 multiply-accumulate cells (256 FP16 multipliers with FP32 accumulation),
+a 1 MiB activation scratchpad, a 256 KiB weight buffer, a 256-bit AXI4 master
+and an APB4 register slave.
 
 ```
  APB4 --> pnp_cmd --descriptor--> pnp_seq (tiler, sequencer, scoreboard)
@@ -36,8 +37,14 @@ Working today, each exercised by the tests of `make test`:
   chained through the scratchpad.
 - SLVERR and DECERR reported against their descriptor, invalid-descriptor
   checks, abort, reset in mid-traffic.
+- FP16 layers in every mode: direct 3x3 (stride 1 and 2), F(2x2,3x3),
+  F(4x4,3x3), depthwise, 1x1 and matrix multiply, with exact transforms
+  rounded once to FP32, fused dot products, FP32 accumulation and output
+  transforms, FP16 post-processing and pooling; bit-exact against the model,
+  with infinities, NaNs and subnormals.
+- Column strips for layers too wide for the scratchpad regions.
 
-Not built yet: the FP16 datapath and F(4x4,3x3). See `doc/known_issues.rst`.
+Open items are in `doc/known_issues.rst`.
 
 ## Measured results
 
@@ -47,14 +54,18 @@ Not built yet: the FP16 datapath and F(4x4,3x3). See `doc/known_issues.rst`.
 | F(2x2) cycles over direct cycles on that layer | at most 0.5 | 0.420 (57,231 against 136,200) | `make perf` |
 | DMA read bandwidth, long box, 200-cycle read latency | at least 90% | 96.5% | `make dma-bw` |
 | RTL line and branch coverage | at least 90% | 99.8% lines, 99.7% branches | `make coverage` |
-| Mutants killed | 30, at most two waived | 29 killed, 1 waived | `make mutants` |
-| Formal proofs of ordering and ownership | all pass | 12 of 12 tasks | `make formal` |
+| FP16 F(2x2) accuracy, largest error over the sum of absolute products, 1/3/8/64 input channels | under 2^-9 | 2^-11.05 worst (RTL runs), 2^-11.07 worst (model) | `make accuracy` |
+| FP16 F(4x4) accuracy, same measure | under 2^-7 | 2^-11.36 worst (RTL runs), 2^-11.05 worst (model) | `make accuracy` |
+| Mutants killed | 30, at most two waived | 40 of 42 rows killed, 2 waived as equivalent | `make mutants` |
+| Formal proofs of ordering and ownership | all pass | 14 of 14 tasks, the scoreboard unbounded | `make formal` |
 | 1x1 INT8 layer with 16 input channels, array busy | none | 41.2% | `measure_1x1_c16` in `make test` |
+| 56x56x64-to-64 FP16 cycles, array busy from first to last tile: F(2x2), F(4x4), direct | none | 222,220, 100.0%; 174,718, 98.3%; 537,546, 100.0% | `make perf` |
+| 7x7x2,048-to-512 INT8 F(2x2), array busy | none | 14.5% of 1,836,836 cycles | `make perf` |
 
-Synthesis and layout results are in `doc/known_issues.rst`. Every unit
-synthesized alone by the command of `make synth-units` has positive slack at 400 MHz; the
-full-size design has not passed `make synth` yet, and four of the seven
-units laid out pass `make pnr`.
+Synthesis and layout results are in `doc/known_issues.rst`. The full-size
+design synthesizes unit by unit and is timed whole by `make synth`: it misses
+400 MHz by 170 ps at the slow corner, in the post-processing. Five of the
+seven units laid out pass `make pnr`.
 
 ## Documents
 
@@ -75,7 +86,8 @@ make test     # generates the model's cases, runs the model checks and every tes
 make formal   # SymbiYosys proofs of descriptor ordering and scoreboard ownership
 make coverage # line, branch and cover-point coverage under Verilator
 make mutants  # the mutant table against each unit's tests
-make perf     # the throughput targets on the 56x56x64-to-64 layer
+make perf     # the throughput targets on the 56x56x64-to-64 layer, and the FP16 figures
+make accuracy # the FP16 accuracy targets, on RTL runs and through the model
 make synth    # full-size synthesis at the slow corner (outside CI)
 make pnr      # layout of each unit, with `make equiv` for netlist equivalence (outside CI)
 ```
