@@ -65,7 +65,8 @@ Open items are in `doc/known_issues.rst`.
 Synthesis and layout results are in `doc/known_issues.rst`. The full-size
 design synthesizes unit by unit and is timed whole by `make synth`: it misses
 400 MHz by 170 ps at the slow corner, in the post-processing. Five of the
-seven units laid out pass `make pnr`.
+seven units laid out passed `make pnr`, three of them (itx, ktx, mac) before
+the FP16 datapath was added.
 
 ## Documents
 
