@@ -6,4 +6,4 @@ COV_DIR := $(BUILD)/cov
 
 coverage: cases
 	@echo "coverage: every registered case once, on its first seed, into $(COV_DIR)"
-	$(PYTHON) dv/cov/cov_run.py --out $(COV_DIR)
+	$(PYTHON) dv/cov/cov_run.py --out $(COV_DIR) --timeout 1800

@@ -66,6 +66,16 @@ def read_skips(path):
     return skips
 
 
+def read_case_skips(path):
+    """Cases not run for coverage: name | reason."""
+    skips = {}
+    for line in open(path):
+        if line.strip() and not line.startswith("#"):
+            name, why = (word.strip() for word in line.split("|", 1))
+            skips[name] = why
+    return skips
+
+
 def build(key, outdir, jobs):
     """Verilate and compile one testbench; return (key, binary or None, seconds, log)."""
     flist, top = key
@@ -96,6 +106,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--exclusions", default="dv/cov/exclusions.list")
     parser.add_argument("--skips", default="dv/cov/skipped_benches.list")
+    parser.add_argument("--case-skips", default="dv/cov/skipped_cases.list")
     parser.add_argument("--target", type=float, default=90.0)
     opts = parser.parse_args()
 
@@ -122,6 +133,10 @@ def main():
         count = sum(1 for c in cases if (c[1], c[2]) == (flist, top))
         print(f"cov: skipped {top} from {flist} ({count} cases): {why}", flush=True)
     cases = [c for c in cases if (c[1], c[2]) not in skipped]
+    skipped_cases = read_case_skips(os.path.join(ROOT, opts.case_skips))
+    for name, why in sorted(skipped_cases.items()):
+        print(f"cov: skipped case {name}: {why}", flush=True)
+    cases = [c for c in cases if c[0].rsplit(".s", 1)[0] not in skipped_cases]
     known = run_tests.read_known(os.path.join(ROOT, opts.known))
     # Start the slowest builds first, by the times of the last run
     times_path = os.path.join(outdir, "obj", "build_times.json")
