@@ -35,7 +35,7 @@ elab:
 	$(ELAB_CMD) $(SHIP_F) > $(BUILD)/elab/elab.log 2>&1; status=$$?; cat $(BUILD)/elab/elab.log; exit $$status
 
 # Units whose own tests pass; their rows of the mutant table run in CI
-MUTANT_UNITS := pnp_cmd,pnp_dma,pnp_spad,pnp_seq,pnp_itx,pnp_ktx,pnp_mac,pnp_acc,pnp_vpu
+MUTANT_UNITS := pnp_cmd,pnp_dma,pnp_spad,pnp_seq,pnp_itx,pnp_ktx,pnp_mac,pnp_acc,pnp_vpu,pnp_fp
 
 mutants:
 	SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --out $(BUILD)/mutants
