@@ -22,3 +22,7 @@ PNR_CHECK_CMD = tools/pnr_check.sh
 
 # Equivalence of a netlist with its RTL: tools/eqcheck.sh TOP WORK_DIR NETLIST STAGES FILE_LIST
 EQUIV_CMD = tools/eqcheck.sh
+
+# Netlist simulation: four states from X, cell timing off. Same words as SIM_CMD,
+# without the random start.
+GLS_SIM_CMD = poppy sim -nospecify -f {filelist} --top {top} --seed {seed} {args}
