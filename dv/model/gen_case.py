@@ -168,14 +168,33 @@ class Case:
         self.memory.write(first, random_bytes(self.rng, last - first))
 
     # Layer construction
-    def random_layer(self):
-        """A valid layer drawn from the case seed."""
+    def random_layer(self, previous=None):
+        """A valid layer drawn from the case seed, optionally reading the previous layer's output."""
         rng = self.rng
-        fp16 = bool(self.data.get("random_fp16", False))
-        modes = ["direct", "f2", "depthwise", "1x1", "matmul"]
-        if fp16:
-            modes.insert(2, "f4")
+        data = self.data
+        fp16 = bool(data.get("random_fp16", False))
+        formats = data.get("random_formats")
+        size = data.get("random_size", {})
+        width_range = size.get("width", [1, 40])
+        height_range = size.get("height", [1, 20])
+        channel_range = size.get("channels", [1, 24])
+        unit_rate = float(data.get("random_unit_rate", 0.0))
+        strip_rate = float(data.get("random_strip_rate", 0.0))
+        fence_rate = float(data.get("random_fence_rate", 0.0))
+        source = self.probe(previous) if previous is not None else None
         while True:
+            # Format and mode
+            if source is not None:
+                fp16 = previous["fmt"] == "fp16"
+            elif formats:
+                fp16 = str(rng.choice(formats)) == "fp16"
+            modes = ["direct", "f2", "depthwise", "1x1", "matmul"]
+            if fp16:
+                modes.insert(2, "f4")
+            if "random_modes" in data:
+                modes = [mode for mode in data["random_modes"] if fp16 or mode != "f4"]
+            if source is not None and source.final_h != 1:
+                modes = [mode for mode in modes if mode != "matmul"]
             mode = str(rng.choice(modes))
             kernel = 1 if mode in ("1x1", "matmul") else 3
             item = {
@@ -185,12 +204,26 @@ class Case:
                 "act": str(rng.choice(["none", "relu", "relu6", "leaky"])),
                 "pool": str(rng.choice(["none", "none", "max", "avg"])),
                 "res": int(rng.random() < 0.3),
-                "stream": int(mode != "depthwise" and rng.random() < 0.2),
+                "stream": int(mode != "depthwise" and rng.random() < float(data.get("random_stream_rate", 0.2))),
             }
-            width = int(rng.integers(1, 41))
-            height = 1 if mode == "matmul" else int(rng.integers(1, 21))
-            in_c = int(rng.integers(1, 25))
-            out_c = in_c if mode == "depthwise" else int(rng.integers(1, 25))
+
+            # Shape
+            if source is None:
+                width = int(rng.integers(width_range[0], width_range[1] + 1))
+                height = 1 if mode == "matmul" else int(rng.integers(height_range[0], height_range[1] + 1))
+                in_c = int(rng.integers(channel_range[0], channel_range[1] + 1))
+            else:
+                width, height = source.final_w, source.final_h
+                in_c = int(rng.integers(max(1, source.out_c - 4), source.ob * spec.LANES + 1))
+            out_c = in_c if mode == "depthwise" else int(rng.integers(channel_range[0], channel_range[1] + 1))
+            if source is None and unit_rate and rng.random() < unit_rate:
+                # Pick the input size that gives an output of width or height one
+                unit = 1 if item["pad"] or kernel == 1 else 3
+                side = int(rng.integers(0, 3))
+                if side != 1:
+                    width = unit
+                if side != 0 and mode != "matmul":
+                    height = unit
             item["in"] = [width, height, in_c]
             item["out_c"] = out_c
             if fp16:
@@ -214,13 +247,44 @@ class Case:
                 rows = [value for value in rows if value % 2 == 0]
             item["band_rows"] = int(rng.choice(rows))
             item["blocks"] = int(rng.integers(1, (probe.ib if item["stream"] else probe.ob) + 1))
+
+            # Column strips, fence
+            if strip_rate and rng.random() < strip_rate and probe.tc >= 3:
+                item["strip_tiles"] = 2 * int(rng.integers(1, (probe.tc - 1) // 2 + 1))
+            if source is not None:
+                item["src"] = "spad"
+                item["fence"] = 1
+            elif fence_rate:
+                item["fence"] = int(rng.random() < fence_rate)
+            if "random_pitch_mod" in data:
+                item["row_pitch_mod"] = int(rng.choice(data["random_pitch_mod"]))
             return item
+
+    def probe(self, item):
+        """Derived sizes of a drawn layer."""
+        width, height, in_c = item["in"]
+        return Descriptor(
+            mode=spec.MODE_NAMES[item["mode"]],
+            stride2=int(item["stride2"]),
+            pad=int(item["pad"]),
+            pool=spec.POOL_NAMES[item["pool"]],
+            in_w=width,
+            in_h=height,
+            in_c=in_c,
+            out_c=int(item["out_c"]),
+        )
 
     def build_layers(self):
         specs = []
+        chain_rate = float(self.data.get("random_chain_rate", 0.0))
         for _ in range(int(self.data.get("random_layers", 0))):
+            # Chain through the scratchpad only from a layer that reads memory
+            previous = None
+            if chain_rate and specs and specs[-1]["src"] != "spad" and self.rng.random() < chain_rate:
+                previous = specs[-1]
+                previous["dst"] = "spad"
             item = dict(LAYER_DEFAULTS)
-            item.update(self.random_layer())
+            item.update(self.random_layer(previous))
             specs.append(item)
         for raw in self.data.get("layers", []):
             item = dict(LAYER_DEFAULTS)
@@ -726,14 +790,25 @@ class Generator:
         ring_base += 128 * int(case.rng.integers(0, 64))
         entries = 1 << ring_size
         case.memory.write(ring_base, bytes(128 * entries))
+        fresh = bool(self.data.get("fresh_ring"))
+        if fresh:
+            # Layers after the queued ones go to a second ring, programmed after a reset
+            fresh_size = int(self.data.get("fresh_ring_size", max(1, math.ceil(math.log2(after + 1)))))
+            fresh_base = RING_HIGH + 128 * int(case.rng.integers(64, 128))
+            case.memory.write(fresh_base, bytes(128 << fresh_size))
+            self.fresh_base, self.fresh_size = fresh_base, fresh_size
         for number, desc in enumerate(descs):
             item = case.layers[number][0]
             last = number == queued - 1 or number == len(descs) - 1
             if item["irq"] is None:
                 desc.irq = int(last)
+            if fresh and number >= queued:
+                case.memory.write(fresh_base + 128 * (number - queued), desc.pack())
+                continue
             slot = (start + number) % entries
             case.memory.write(ring_base + 128 * slot, desc.pack())
         self.ring_base, self.ring_size, self.start = ring_base, ring_size, start
+        self.drawn_injections = self.draw_injection() if self.data.get("random_error") else []
 
         block = Block(case.memory.copy())
         driver = Driver(case, block)
@@ -743,6 +818,20 @@ class Generator:
         flow = self.data.get("flow", "run")
         getattr(self, "flow_" + flow)(driver, descs, queued)
         return driver
+
+    def draw_injection(self):
+        """One error response on a drawn layer: its fetch, first input or weight beat, or its output."""
+        rng = self.case.rng
+        number = int(rng.integers(0, len(self.case.layers)))
+        desc = self.case.layers[number][1]
+        targets = ["fetch", "weights"]
+        if not desc.src_spad:
+            targets.append("input")
+        if not desc.dst_spad:
+            targets.append("output")
+        target = str(rng.choice(targets))
+        resp = str(rng.choice(["slverr", "decerr"]))
+        return [{"layer": number, "target": target, "resp": resp}]
 
     # Common steps
     def header(self, driver):
@@ -935,6 +1024,9 @@ class Generator:
         driver.mark()
         for injection in self.data.get("injections", []):
             self.inject(driver, injection)
+        for injection in self.drawn_injections:
+            driver.comment(f"layer {injection['layer']} gets {injection['resp']} on its {injection['target']}")
+            self.inject(driver, injection)
         if "inject_count" in self.data:
             entry = self.data["inject_count"]
             driver.inject_count(entry["rw"], entry["resp"], 1)
@@ -962,7 +1054,8 @@ class Generator:
         driver.comment("clear the error and resume at the failing descriptor")
         driver.clear_injections()
         driver.write(spec.IRQ_STATUS, spec.IRQ_ERROR)
-        if self.data.get("mark_after_halt"):
+        # Drawn errors can meet younger layers' stores, so only writes after the halt are counted
+        if self.data.get("mark_after_halt") or self.drawn_injections:
             driver.mark()
         driver.write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ERR_CLEAR)
         self.finish_done(driver, descs)
@@ -1036,7 +1129,13 @@ class Generator:
         driver.idle(int(self.data.get("abort_after", 3000)))
         driver.comment("abort in mid-layer")
         driver.write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ABORT)
-        driver.wait_irq("done", self.case.budget(descs[:queued]))
+        if self.data.get("abort_wait_status"):
+            # Wait for ABORT_DONE itself, since DONE may already be high when the layers finished first
+            done = spec.IRQ_ABORT_DONE
+            driver.emit(f"wait_reg {spec.IRQ_STATUS:03x} {done:x} {done:x} {self.case.budget(descs[:queued])}")
+            driver.block.sync()
+        else:
+            driver.wait_irq("done", self.case.budget(descs[:queued]))
         driver.read(spec.IRQ_STATUS)
         driver.read(spec.CONS_IDX)
         driver.write(spec.IRQ_STATUS, spec.IRQ_ABORT_DONE | spec.IRQ_DONE)
@@ -1063,6 +1162,45 @@ class Generator:
         driver.mark()
         self.queue(driver, queued)
         self.finish_done(driver, descs)
+        self.closing(driver)
+
+    def flow_reset_fresh(self, driver, descs, queued):
+        if not self.data.get("fresh_ring") or queued == len(descs):
+            raise CaseError("the fresh-ring reset flow needs fresh_ring and after_layers")
+        self.header(driver)
+        self.program(driver)
+        injections = self.data.get("injections", [])
+        for injection in injections:
+            self.inject(driver, injection)
+        self.queue(driver, queued)
+        if injections:
+            driver.comment("wait for the error halt")
+            driver.wait_irq("error", self.case.budget(descs[:queued]))
+            driver.read(spec.ERR_CODE)
+        driver.idle(int(self.data.get("reset_after", 3000)))
+        if "reset_on" in self.data:
+            direction, count = self.data["reset_on"]
+            driver.emit(f"wait_outstanding {direction} {int(count)} {self.case.budget(descs[:queued])}")
+        driver.comment("reset in mid-traffic, the memory model alongside; a write in the first cycle after it")
+        driver.reset(int(self.data.get("reset_cycles", 4)))
+        driver.write(spec.RING_BASE_LO, self.fresh_base & 0xFFFFFFFF)
+        driver.read(spec.RING_BASE_LO)
+        for addr in (spec.CTRL, spec.STATUS, spec.CONS_IDX, spec.PROD_IDX, spec.IRQ_STATUS, spec.IRQ_ENABLE):
+            driver.read(addr)
+        for addr in (spec.ERR_CODE, spec.ERR_INDEX, spec.EVENT, spec.CYCLE_LO, spec.STALL_AR):
+            driver.read(addr)
+        if injections:
+            driver.clear_injections()
+        driver.comment("program a fresh ring elsewhere and run the later layers from it")
+        driver.write(spec.RING_BASE_HI, self.fresh_base >> 32)
+        driver.write(spec.RING_SIZE, self.fresh_size)
+        driver.write(spec.IRQ_ENABLE, spec.IRQ_DONE | spec.IRQ_ERROR | spec.IRQ_ABORT_DONE)
+        driver.write(spec.CTRL, spec.CTRL_ENABLE)
+        driver.mark()
+        count = len(descs) - queued
+        driver.comment(f"queue {count} descriptor(s)")
+        driver.write(spec.PROD_IDX, count & ((1 << self.fresh_size) - 1))
+        self.finish_done(driver, descs[queued:])
         self.closing(driver)
 
     def flow_abort_reset(self, driver, descs, queued):
