@@ -6,6 +6,7 @@ module tb_top;
   localparam longint MAX_CYCLES_DEFAULT = 5_000_000;
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned REPORT_LIMIT = 40;
+  localparam int unsigned GAP_REPORT_LIMIT = 200;
   localparam int unsigned DRIVE_DELAY = 1;
 
   // White space by code, because not every simulator takes every escape
@@ -77,6 +78,8 @@ module tb_top;
   longint mac_first;
   longint mac_last;
   longint mac_busy_cycles;
+  longint mac_gap_floor;
+  int unsigned mac_gaps_shown;
 
   // Results
   int unsigned errors;
@@ -283,14 +286,23 @@ module tb_top;
     end
   end
 
-  // Record the first and last cycle of a non-idle array step
+`ifndef PNP_NETLIST
+  // Record the first and last cycle of a non-idle array step. A netlist has no
+  // such net, so netlist runs leave the record out.
   always @(posedge clk) begin
     if (rst_n && u_dut.mac_busy === 1'b1) begin
+      // Print idle gaps of at least +mac_gaps=N cycles, to show how close layers follow each other
+      if (mac_gap_floor > 0 && mac_busy_cycles != 0 && cycle - mac_last - 1 >= mac_gap_floor &&
+          mac_gaps_shown < GAP_REPORT_LIMIT) begin
+        $display("MAC idle gap: %0d cycles, busy again at cycle %0d", cycle - mac_last - 1, cycle);
+        mac_gaps_shown <= mac_gaps_shown + 1;
+      end
       if (mac_busy_cycles == 0) mac_first <= cycle;
       mac_last <= cycle;
       mac_busy_cycles <= mac_busy_cycles + 1;
     end
   end
+`endif
 
   // Print the array's busy share from the first to the last tile
   function automatic void report_mac_busy();
@@ -474,11 +486,32 @@ module tb_top;
   endtask
 
   task automatic reset_cmd(int unsigned cycles);
+    $display("[%0d] reset with %0d read and %0d write bursts outstanding", cycle,
+             u_check.rd_count_r, u_check.wr_count_r);
     rst_n = 1'b0;
     mem_rst_n = 1'b0;
     u_apb.probe_reset(cycles);
     rst_n = 1'b1;
     mem_rst_n = 1'b1;
+  endtask
+
+  // Wait until at least count bursts of one direction are outstanding
+  task automatic wait_outstanding_cmd(int line_no, bit is_write, int unsigned count, longint limit);
+    longint waited;
+    waited = 0;
+    while ((is_write ? u_check.wr_count_r : u_check.rd_count_r) < count) begin
+      if (waited >= limit) begin
+        fail_text(line_no, $sformatf(
+                  "fewer than %0d %s bursts outstanding within %0d cycles",
+                  count,
+                  is_write ? "write" : "read",
+                  limit
+                  ));
+        break;
+      end
+      idle(1);
+      waited++;
+    end
   endtask
 
   // Reset the block alone. The memory model keeps running, so nothing may be outstanding.
@@ -585,7 +618,8 @@ module tb_top;
       ok  = 1'b1;
       arg = '{default: 0};
       case (cmd)
-        "axi_cfg", "idle", "reset", "reset_dut_only", "inject_count", "wait_irq", "expect_irq": begin
+        "axi_cfg", "idle", "reset", "reset_dut_only", "inject_count", "wait_irq", "expect_irq",
+            "wait_outstanding": begin
           for (int i = 1; i < words.size() && i <= 5; i++) begin
             if (words[i] != "rd" && words[i] != "wr" && words[i] != "slverr" &&
                 words[i] != "decerr" && words[i] != "done" && words[i] != "error") begin
@@ -686,6 +720,13 @@ module tb_top;
                          longint'(arg[3]));
           end
         end
+        "wait_outstanding": begin
+          if (words.size() != 4 || !parse_dir(words[1], is_write) || arg[1] == 0) begin
+            fail_text(line_no, "wait_outstanding takes rd|wr count cycles, count at least 1");
+          end else begin
+            wait_outstanding_cmd(line_no, is_write, int'(arg[1]), longint'(arg[2]));
+          end
+        end
         "idle": begin
           if (words.size() != 2) fail_text(line_no, "idle takes cycles");
           else idle(int'(arg[0]));
@@ -717,8 +758,11 @@ module tb_top;
     mac_busy_cycles = 0;
     mac_first = 0;
     mac_last = 0;
+    mac_gap_floor = 0;
+    mac_gaps_shown = 0;
+    void'($value$plusargs("mac_gaps=%d", mac_gap_floor));
     script_ended = 1'b0;
-    max_cycles = MAX_CYCLES_DEFAULT;
+    max_cycles   = MAX_CYCLES_DEFAULT;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     own_mon_enable = !$test$plusargs("no_own_mon");
 `ifdef PNP_OWN_MON
@@ -739,9 +783,13 @@ module tb_top;
       run_script({case_dir, "/script.txt"});
     end
     idle(4);
+`ifndef PNP_NETLIST
     report_mac_busy();
+`endif
     $display("AXI bursts seen: %0d reads, %0d writes", u_mem.bursts_seen(1'b0), u_mem.bursts_seen(
              1'b1));
+    $display("AXI bursts outstanding at the end: %0d reads, %0d writes", u_check.rd_count_r,
+             u_check.wr_count_r);
     if (u_mem.load_errors != 0)
       fail_text(0, $sformatf("%0d errors loading mem.hex", u_mem.load_errors));
     if (u_check.failures != 0)
