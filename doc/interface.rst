@@ -72,8 +72,10 @@ edge of ``i_clk``.
 Reset
 ~~~~~
 
-A reset returns every register to its reset value, empties every queue and
-pipeline and abandons every AXI transaction. Scratchpad, weight buffer and
+The reset is synchronous. ``i_rst_n`` must be low at one or more rising edges
+of the clock, and one edge is enough: a reset returns every register to its
+reset value, empties every queue and pipeline and abandons every AXI
+transaction. Scratchpad, weight buffer and
 parameter buffer contents are undefined after reset. While ``i_rst_n`` is
 low, ``o_apb_pready``, every AXI valid output, ``o_axi_rready`` and
 ``o_axi_bready`` are low, so no port accepts a transfer. The first APB access

@@ -48,7 +48,7 @@ Weaknesses
    * - Late weight requests in FP16
      - the kernel transform's worst case of 43 cycles from swap to full set assumes that the sequencer queues the next request as soon as a staging slot frees. A request that arrives only at the swap would need about 60 cycles, close to the 64 cycles of a 16-tile F(4x4) pass. This is not checked at the top level.
    * - Format change spacing at the top level
-     - the accumulator needs an INT8 step to arrive at least 7 cycles after the last FP16 step. The sequencer's flush gives that, and the accumulator's bench checks the tight spacing (``acc_fp_mixed_tight``), but the top-level cases ``fp16_then_int8`` and ``int8_then_fp16`` see several hundred cycles between the layers, so they never test the tight case.
+     - the accumulator needs an INT8 step to arrive at least 7 cycles after the last FP16 step. The accumulator's bench checks that spacing (``acc_fp_mixed_tight``). At the top level the closest format changes are those of the ``*_tight`` cases, with 17 to 22 idle array cycles between the layers, because the sequencer's flush empties the array first. No top-level case reaches the 7-cycle spacing itself.
    * - Large files
      - ``pnp_seq_tiler.sv`` (about 680 lines of logic), ``pnp_acc.sv`` and ``pnp_vpu.sv`` (about 850 lines each) are past the 600-line guideline for splitting a module. The input transform's fetch and the kernel transform's sum still hold inline FIFOs that could use the shared ``pnp_fifo``.
 
@@ -73,7 +73,7 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Layout (``make pnr``)
      - cmd, itx, seq, ktx and mac route with no router DRC violation and positive setup and hold slack at both corners (cmd: setup 462 ps and 1,050 ps, hold 25.8 ps and 9.2 ps at the slow and fast corners, after the ports got their own minimum and maximum delays). The itx, ktx and mac layouts predate the FP16 datapath and were not rerun. dma ends with 219 to 616 router DRC violations near its top edge, cause not found. spad stops at global route with congestion (288 macros at 45% utilization). acc and vpu were not laid out, and the design was not laid out whole.
    * - Netlist simulation
-     - the synthesized netlist has not run a top-level test, and the check that it leaves reset with every control output known, starting from X, has not been run.
+     - ``make gls`` runs the netlist of ``make synth`` from X: with reset held for one edge, every control output is known in the 1,000 cycles after it, and ``direct3x3_s1_pad1`` passes on the netlist in about two minutes. Only that one top-level case runs, and cell timing is not simulated. Synthesis turns about 2,000 register bits into constants because their value can never change, and for a bit without a reset it takes that constant as the power-up value, so those bits never start from X in the netlist run.
    * - Macro timing
      - the macros' Liberty files have one corner, so the same macro timing serves both corners.
 

@@ -91,6 +91,7 @@ make perf     # the throughput targets on the 56x56x64-to-64 layer, and the FP16
 make accuracy # the FP16 accuracy targets, on RTL runs and through the model
 make synth    # full-size synthesis at the slow corner (outside CI)
 make pnr      # layout of each unit, with `make equiv` for netlist equivalence (outside CI)
+make gls      # netlist simulation after make synth: reset from X and one top-level case (outside CI)
 ```
 
 `make test` is the test command; `.ci/run` installs the Python packages and
