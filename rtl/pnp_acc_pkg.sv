@@ -92,4 +92,8 @@ package pnp_acc_pkg;
     endcase
   endfunction
 
+  // Row address and the drain coordinates kept beside each row
+  localparam int unsigned ROW_AW = $clog2(ACC_ROWS);
+  localparam int unsigned META_W = OX_W + OY_W;
+
 endpackage

@@ -53,6 +53,8 @@ rtl/pnp_mac_group.sv
 rtl/pnp_mac.sv
 rtl/pnp_acc_fsum.sv
 rtl/pnp_acc_fpx.sv
+rtl/pnp_acc_update.sv
+rtl/pnp_acc_intx.sv
 rtl/pnp_acc.sv
 rtl/pnp_vpu_lane.sv
 rtl/pnp_vpu_pack.sv

@@ -17,89 +17,23 @@ module tb_pnp_acc;
     job_t job;
   } beat_t;
 
-  typedef struct {
-    step_t  step;
-    psums_t data;
-  } step_entry_t;
-
-  logic clk;
-  logic rst_n;
-  logic p_valid;
-  step_t p_step;
-  psums_t p_data;
-  logic job_valid;
-  job_t job;
-  logic job_ready;
-  logic drain_valid;
-  drain_t drain;
-  logic drain_ready;
-  logic drained_valid;
-  logic drained_buf;
-  logic clear;
-  logic idle;
-
-  int errors = 0;
-  longint cycle = 0;
-  int stall_pct;
-  int gap_pct;
   int accs;
   int clear_every;
-  int beats_seen = 0;
-  int beats_expected = 0;
-  int drained_seen = 0;
-  int resets_done = 0;
   longint job_start_cycle = 0;
   longint job_cycles = 0;
-  bit traffic_on = 1'b0;
   bit present_next = 1'b0;
   step_t last_taken;
   bit have_taken = 1'b0;
-  logic [1:0] buf_free;
 
   // Reference state
   longint model_acc[2][ACC_ROWS][GROUPS][LANES];
   logic [12:0] model_ox[2][ACC_ROWS];
   logic [10:0] model_oy[2][ACC_ROWS];
   beat_t expect_q[$];
-  step_entry_t step_q[$];
   longint steps_queued = 0;
   longint last_touch[2][ACC_ROWS];
-  job_t job_q[$];
-  logic expect_drained_q[$];
 
-  pnp_acc u_dut (
-      .i_clk(clk),
-      .i_rst_n(rst_n),
-      .i_p_valid(p_valid),
-      .i_p_step(p_step),
-      .i_p_data(p_data),
-      .i_job_valid(job_valid),
-      .i_job(job),
-      .o_job_ready(job_ready),
-      .o_drain_valid(drain_valid),
-      .o_drain(drain),
-      .i_drain_ready(drain_ready),
-      .o_drained_valid(drained_valid),
-      .o_drained_buf(drained_buf),
-      .i_clear(clear),
-      .o_idle(idle)
-  );
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  // Count cycles and stop a hung run
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display(
-          "TEST FAILED: watchdog after %0d cycles (%0d beats checked, %0d expected beats left)",
-          WATCHDOG_CYCLES, beats_seen, expect_q.size());
-      $finish;
-    end
-  end
+  `include "acc_bench.svh"
 
   function automatic longint wrap(longint value, longint modulus);
     longint r;
@@ -108,29 +42,10 @@ module tb_pnp_acc;
     return r;
   endfunction
 
-  // Random field values for the parts of a job that the accumulator only echoes
-  function automatic job_t random_job(logic buffer, mode_e mode, int tiles);
-    job_t j;
-    logic [$bits(job_t)-1:0] raw;
-    for (int i = 0; i < $bits(job_t); i += 32) begin
-      raw[i+:32] = $urandom;
-    end
-    j = job_t'(raw);
-    j.buffer = buffer;
-    j.mode = mode;
-    j.fp16 = 1'b0;
-    j.tiles = 7'(tiles);
-    return j;
-  endfunction
-
   // Random step fields of an INT8 layer
   function automatic step_t random_step();
-    logic [$bits(step_t)-1:0] raw;
     step_t s;
-    for (int i = 0; i < $bits(step_t); i += 32) begin
-      raw[i+:32] = $urandom;
-    end
-    s = step_t'(raw);
+    s = step_t'(random_step_bits());
     s.fp16 = 1'b0;
     return s;
   endfunction
@@ -244,7 +159,7 @@ module tb_pnp_acc;
     // Wait for the buffer's previous drain
     while (!buf_free[b]) @(posedge clk);
     buf_free[b] = 1'b0;
-    j = random_job(b, mode, tiles);
+    j = random_job(b, mode, 1'b0, tiles);
     job_q.push_back(j);
     for (int r = 0; r < tiles; r++) begin
       model_ox[b][r] = 13'($urandom);
@@ -299,25 +214,18 @@ module tb_pnp_acc;
     expect_drained_q.push_back(b);
   endtask
 
-  // Present steps in order with random gaps
-  initial begin
-    p_valid = 1'b0;
-    p_step  = '0;
-    p_data  = '0;
-    forever begin
-      @(posedge clk);
-      if (traffic_on && step_q.size() > 0 && (present_next || $urandom_range(99) >= gap_pct)) begin
-        p_valid <= 1'b1;
-        p_step  <= step_q[0].step;
-        p_data  <= step_q[0].data;
-        present_next = 1'b0;
-        void'(step_q.pop_front());
-      end else begin
-        p_valid <= 1'b0;
-        p_step  <= random_step();
-      end
-    end
-  end
+  // Present steps with random gaps, or at once after a reset that aims at a row
+  function automatic bit step_may_enter(step_t s);
+    return present_next || $urandom_range(99) >= gap_pct;
+  endfunction
+
+  function automatic void step_entered(step_t s);
+    present_next = 1'b0;
+  endfunction
+
+  function automatic step_t idle_step();
+    return random_step();
+  endfunction
 
   // Note the last step taken outside reset, which the update pipeline still holds after one
   always @(posedge clk) begin
@@ -327,68 +235,31 @@ module tb_pnp_acc;
     end
   end
 
-  // Present jobs in order with random delays
-  initial begin
-    job_valid = 1'b0;
-    job = '0;
-    forever begin
-      @(posedge clk);
-      if (!traffic_on) begin
-        job_valid <= 1'b0;
-      end else if (job_valid && job_ready) begin
-        job_valid <= 1'b0;
-        void'(job_q.pop_front());
-      end else if (!job_valid && job_q.size() > 0 && $urandom_range(3) == 0) begin
-        job_valid <= 1'b1;
-        job <= job_q[0];
-      end
-    end
-  end
-
-  // Check drain beats against the reference
-  always @(posedge clk) begin
-    if (rst_n) begin
-      drain_ready <= $urandom_range(99) >= stall_pct;
-      if (drain_valid && drain_ready) begin
-        beat_t e;
-        beats_seen++;
-        if (drain.first) job_start_cycle = cycle;
-        if (drain.last) job_cycles += cycle - job_start_cycle + 1;
-        if (expect_q.size() == 0) begin
-          $display("TEST FAILED: unexpected beat at cycle %0d", cycle);
-          errors++;
-        end else begin
-          e = expect_q.pop_front();
-          if (drain.data !== e.data || drain.x !== e.x || drain.y !== e.y || drain.quad !== e.quad ||
-              drain.first !== e.first || drain.last !== e.last || drain.job !== e.job) begin
-            errors++;
-            if (errors < 10) begin
-              $display(
-                  "mismatch at cycle %0d beat %0d: x %0d/%0d y %0d/%0d quad %0b/%0b first %0b/%0b last %0b/%0b job %0b",
-                  cycle, beats_seen, drain.x, e.x, drain.y, e.y, drain.quad, e.quad, drain.first,
-                  e.first, drain.last, e.last, drain.job === e.job);
-              for (int p = 0; p < DRAIN_PX; p++) begin
-                $display("  pixel %0d lane 0: got %0d expected %0d", p, drain.data[p][0],
-                         e.data[p][0]);
-              end
-            end
+  // Check a drain beat against the reference
+  task automatic check_beat();
+    beat_t e;
+    if (drain.first) job_start_cycle = cycle;
+    if (drain.last) job_cycles += cycle - job_start_cycle + 1;
+    if (expect_q.size() == 0) begin
+      $display("TEST FAILED: unexpected beat at cycle %0d", cycle);
+      errors++;
+    end else begin
+      e = expect_q.pop_front();
+      if (drain.data !== e.data || drain.x !== e.x || drain.y !== e.y || drain.quad !== e.quad ||
+          drain.first !== e.first || drain.last !== e.last || drain.job !== e.job) begin
+        errors++;
+        if (errors < 10) begin
+          $display(
+              "mismatch at cycle %0d beat %0d: x %0d/%0d y %0d/%0d quad %0b/%0b first %0b/%0b last %0b/%0b job %0b",
+              cycle, beats_seen, drain.x, e.x, drain.y, e.y, drain.quad, e.quad, drain.first,
+              e.first, drain.last, e.last, drain.job === e.job);
+          for (int p = 0; p < DRAIN_PX; p++) begin
+            $display("  pixel %0d lane 0: got %0d expected %0d", p, drain.data[p][0], e.data[p][0]);
           end
         end
       end
-      if (drained_valid) begin
-        drained_seen++;
-        if (expect_drained_q.size() == 0 || expect_drained_q[0] !== drained_buf) begin
-          $display("TEST FAILED: unexpected drained pulse for buffer %0d", drained_buf);
-          errors++;
-        end else begin
-          void'(expect_drained_q.pop_front());
-        end
-        buf_free[drained_buf] = 1'b1;
-      end
-    end else begin
-      drain_ready <= 1'b0;
     end
-  end
+  endtask
 
   // Reset in mid-traffic: drop everything in flight and carry on
   initial begin
@@ -397,14 +268,8 @@ module tb_pnp_acc;
       while (cycle < reset_at) @(posedge clk);
       $display("reset at cycle %0d with %0d beats and %0d steps pending", cycle, expect_q.size(),
                step_q.size());
-      rst_n <= 1'b0;
-      traffic_on = 1'b0;
-      repeat (3) @(posedge clk);
-      step_q = {};
-      job_q = {};
+      reset_begin();
       expect_q = {};
-      expect_drained_q = {};
-      buf_free = 2'b11;
 
       // Aim the first step after the reset at the row of the last step taken before it.
       // It writes a row that no accumulation drains before writing it again.
@@ -430,11 +295,7 @@ module tb_pnp_acc;
         $display("first step after the reset writes buffer %0d row %0d", s.buffer, s.row);
       end
 
-      // Offer a step in the first cycle after the reset ends
-      traffic_on = 1'b1;
-      @(posedge clk);
-      rst_n <= 1'b1;
-      resets_done++;
+      reset_end();
     end
   end
 
@@ -446,14 +307,7 @@ module tb_pnp_acc;
     if (!$value$plusargs("clear_every=%d", clear_every)) clear_every = 0;
     $display("accumulator test: %0d accumulations, stall %0d%%, gaps %0d%%, clear every %0d", accs,
              stall_pct, gap_pct, clear_every);
-    rst_n = 1'b0;
-    clear = 1'b0;
-    buf_free = 2'b11;
-    repeat (4) @(posedge clk);
-    traffic_on = 1'b1;
-    @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+    start_traffic();
 
     for (int n = 0, k = 0; n < accs; n++, k++) begin
       if (clear_every > 0 && k == clear_every) begin
@@ -475,17 +329,9 @@ module tb_pnp_acc;
 
     // Wait for the last drain
     while (expect_q.size() > 0 || expect_drained_q.size() > 0) @(posedge clk);
-    repeat (10) @(posedge clk);
-    if (!idle) begin
-      $display("TEST FAILED: not idle at the end");
-      errors++;
-    end
+    check_end();
     $display("%0d beats checked, %0d drains, %0d errors", beats_seen, drained_seen, errors);
     $display("drain beats took %0d cycles from first to last beat of each job", job_cycles);
-    if ($test$plusargs("reset_at") && resets_done == 0) begin
-      $display("TEST FAILED: the run ended before its reset");
-      errors++;
-    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

@@ -15,11 +15,6 @@ module tb_pnp_acc_fp;
   localparam int unsigned INT_TO_FP_GAP = MAC_LAT_FP + 1;
 
   typedef struct {
-    step_t  step;
-    psums_t data;
-  } step_entry_t;
-
-  typedef struct {
     int acc;
     logic fp;
     logic [12:0] x;
@@ -39,94 +34,30 @@ module tb_pnp_acc_fp;
     int steps;
   } accum_t;
 
-  logic clk;
-  logic rst_n;
-  logic p_valid;
-  step_t p_step;
-  psums_t p_data;
-  logic job_valid;
-  job_t job;
-  logic job_ready;
-  logic drain_valid;
-  drain_t drain;
-  logic drain_ready;
-  logic drained_valid;
-  logic drained_buf;
-  logic idle;
-
-  int errors = 0;
-  longint cycle = 0;
-  int stall_pct;
-  int gap_pct;
   int fp_to_int_gap;
   bit check_rate;
   string vectors;
   string vector_dir;
   string vector_base;
-  int beats_seen = 0;
   int nan_beats = 0;
-  int drained_seen = 0;
   int fp_jobs_timed = 0;
   int fp_job_beats = 0;
   longint fp_job_cycles = 0;
   longint job_first_cycle = 0;
   int job_beats = 0;
-  logic [1:0] buf_free;
-  bit traffic_on = 1'b0;
   int started = 0;
-  int resets_done = 0;
+  longint last_cycle = 0;
+  logic last_fp16 = 1'b0;
+  bit have_last = 1'b0;
 
   // Vectors from the reference
   accum_t accums[$];
-  step_entry_t steps_all[$];
   beat_t expect_q[$];
   job_t acc_job[int];
 
-  // Traffic queues
-  step_entry_t step_q[$];
-  job_t job_q[$];
-  logic expect_drained_q[$];
+  `include "acc_bench.svh"
 
-  pnp_acc u_dut (
-      .i_clk(clk),
-      .i_rst_n(rst_n),
-      .i_p_valid(p_valid),
-      .i_p_step(p_step),
-      .i_p_data(p_data),
-      .i_job_valid(job_valid),
-      .i_job(job),
-      .o_job_ready(job_ready),
-      .o_drain_valid(drain_valid),
-      .o_drain(drain),
-      .i_drain_ready(drain_ready),
-      .o_drained_valid(drained_valid),
-      .o_drained_buf(drained_buf),
-      .i_clear(1'b0),
-      .o_idle(idle)
-  );
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  // Count cycles and stop a hung run
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("TEST FAILED: watchdog after %0d cycles (%0d beats checked, %0d expected left)",
-               WATCHDOG_CYCLES, beats_seen, expect_q.size());
-      $finish;
-    end
-  end
-
-  function automatic logic [$bits(step_t)-1:0] random_bits_step();
-    logic [$bits(step_t)-1:0] raw;
-    for (int i = 0; i < $bits(step_t); i += 32) begin
-      raw[i+:32] = $urandom;
-    end
-    return raw;
-  endfunction
+step_entry_t steps_all[$];
 
   // Read the steps and accumulations
   task automatic read_stim(string path);
@@ -178,7 +109,7 @@ module tb_pnp_acc_fp;
           $finish;
           return;
         end
-        e.step = step_t'(random_bits_step());
+        e.step = step_t'(random_step_bits());
         e.step.idle = 1'(idle_flag);
         e.step.fp16 = 1'(fp16);
         e.step.buffer = 1'(buffer);
@@ -249,156 +180,90 @@ module tb_pnp_acc_fp;
     $fclose(fd);
   endtask
 
-  // Random field values for the parts of a job that the accumulator only echoes
-  function automatic job_t random_job(accum_t a);
-    job_t j;
-    logic [$bits(job_t)-1:0] raw;
-    for (int i = 0; i < $bits(job_t); i += 32) begin
-      raw[i+:32] = $urandom;
-    end
-    j = job_t'(raw);
-    j.buffer = a.buffer;
-    j.mode = a.mode;
-    j.fp16 = a.fp16;
-    j.tiles = 7'(a.tiles);
-    return j;
-  endfunction
-
   function automatic bit fp32_nan(logic [31:0] value);
     return value[30:23] == 8'hFF && value[22:0] != '0;
   endfunction
 
   // Present steps in order: FP16 steps at most one per FP_STEP_CYCLES, and a
   // format change only after the array has emptied
-  initial begin
-    longint last_cycle;
+  function automatic bit step_may_enter(step_t s);
     longint spacing;
-    logic last_fp16;
-    bit have_last;
-    p_valid = 1'b0;
-    p_step = '0;
-    p_data = '0;
-    have_last = 1'b0;
-    last_fp16 = 1'b0;
-    last_cycle = 0;
-    forever begin
-      @(posedge clk);
-      spacing = 1;
-      if (step_q.size() > 0 && have_last) begin
-        if (last_fp16 != step_q[0].step.fp16) begin
-          spacing = last_fp16 ? fp_to_int_gap : INT_TO_FP_GAP;
-        end else if (last_fp16) begin
-          spacing = FP_STEP_CYCLES;
-        end
-      end
-      if (traffic_on && step_q.size() > 0 && cycle - last_cycle >= spacing && $urandom_range(
-              99
-          ) >= gap_pct) begin
-        p_valid <= 1'b1;
-        p_step  <= step_q[0].step;
-        p_data  <= step_q[0].data;
-        last_fp16  = step_q[0].step.fp16;
-        last_cycle = cycle;
-        have_last  = 1'b1;
-        void'(step_q.pop_front());
-      end else begin
-        p_valid <= 1'b0;
-        p_step  <= step_t'(random_bits_step());
+    spacing = 1;
+    if (have_last) begin
+      if (last_fp16 != s.fp16) begin
+        spacing = last_fp16 ? fp_to_int_gap : INT_TO_FP_GAP;
+      end else if (last_fp16) begin
+        spacing = FP_STEP_CYCLES;
       end
     end
-  end
+    return cycle - last_cycle >= spacing && $urandom_range(99) >= gap_pct;
+  endfunction
 
-  // Present jobs in order with random delays
-  initial begin
-    job_valid = 1'b0;
-    job = '0;
-    forever begin
-      @(posedge clk);
-      if (!traffic_on) begin
-        job_valid <= 1'b0;
-      end else if (job_valid && job_ready) begin
-        job_valid <= 1'b0;
-        void'(job_q.pop_front());
-      end else if (!job_valid && job_q.size() > 0 && $urandom_range(3) == 0) begin
-        job_valid <= 1'b1;
-        job <= job_q[0];
-      end
-    end
-  end
+  function automatic void step_entered(step_t s);
+    last_fp16  = s.fp16;
+    last_cycle = cycle;
+    have_last  = 1'b1;
+  endfunction
 
-  // Check drain beats against the reference
-  always @(posedge clk) begin
-    if (rst_n) begin
-      drain_ready <= $urandom_range(99) >= stall_pct;
-      if (drain_valid && drain_ready) begin
-        beat_t e;
-        bit bad;
-        beats_seen++;
-        if (expect_q.size() == 0) begin
-          $display("TEST FAILED: unexpected beat at cycle %0d", cycle);
-          errors++;
-        end else begin
-          e = expect_q.pop_front();
-          bad = drain.x !== e.x || drain.y !== e.y || drain.quad !== e.quad ||
-              drain.first !== e.first || drain.last !== e.last || drain.job !== acc_job[e.acc];
-          for (int p = 0; p < DRAIN_PX; p++) begin
-            for (int l = 0; l < LANES; l++) begin
-              if (e.fp && p == 0 && fp32_nan(e.data[p][l][31:0])) begin
-                nan_beats++;
-                if (!fp32_nan(drain.data[p][l][31:0]) || drain.data[p][l][ACC_W-1:32] !== '0) begin
-                  bad = 1'b1;
-                end
-              end else if (drain.data[p][l] !== e.data[p][l]) begin
-                bad = 1'b1;
-              end
-            end
-          end
-          if (bad) begin
-            errors++;
-            if (errors < 10) begin
-              $display(
-                  "mismatch at cycle %0d, accumulation %0d: x %0d/%0d y %0d/%0d quad %0b/%0b first %0b/%0b last %0b/%0b job %0b",
-                  cycle, e.acc, drain.x, e.x, drain.y, e.y, drain.quad, e.quad, drain.first,
-                  e.first, drain.last, e.last, drain.job === acc_job[e.acc]);
-              for (int l = 0; l < LANES; l++) begin
-                $display("  lane %0d pixel 0: got %09h expected %09h", l, drain.data[0][l],
-                         e.data[0][l]);
-              end
-            end
-          end
+  function automatic step_t idle_step();
+    return step_t'(random_step_bits());
+  endfunction
 
-          // Time the drain of each FP16 job from its first to its last beat
-          if (e.first) begin
-            job_first_cycle = cycle;
-            job_beats = 0;
-          end
-          job_beats++;
-          if (e.last && e.fp) begin
-            fp_jobs_timed++;
-            fp_job_beats += job_beats;
-            fp_job_cycles += cycle - job_first_cycle + 1;
-            if (check_rate && cycle - job_first_cycle + 1 != longint'(job_beats)) begin
-              $display("TEST FAILED: accumulation %0d drained %0d beats in %0d cycles", e.acc,
-                       job_beats, cycle - job_first_cycle + 1);
-              errors++;
-            end
-          end
-        end
-      end
-      if (drained_valid) begin
-        drained_seen++;
-        if (expect_drained_q.size() == 0 || expect_drained_q[0] !== drained_buf) begin
-          $display("TEST FAILED: unexpected drained pulse for buffer %0d", drained_buf);
-          errors++;
-        end else begin
-          void'(expect_drained_q.pop_front());
-        end
-        buf_free[drained_buf] = 1'b1;
-      end
+  // Check a drain beat against the reference
+  task automatic check_beat();
+    beat_t e;
+    bit bad;
+    if (expect_q.size() == 0) begin
+      $display("TEST FAILED: unexpected beat at cycle %0d", cycle);
+      errors++;
     end else begin
-      drain_ready <= 1'b0;
+      e = expect_q.pop_front();
+      bad = drain.x !== e.x || drain.y !== e.y || drain.quad !== e.quad ||
+          drain.first !== e.first || drain.last !== e.last || drain.job !== acc_job[e.acc];
+      for (int p = 0; p < DRAIN_PX; p++) begin
+        for (int l = 0; l < LANES; l++) begin
+          if (e.fp && p == 0 && fp32_nan(e.data[p][l][31:0])) begin
+            nan_beats++;
+            if (!fp32_nan(drain.data[p][l][31:0]) || drain.data[p][l][ACC_W-1:32] !== '0) begin
+              bad = 1'b1;
+            end
+          end else if (drain.data[p][l] !== e.data[p][l]) begin
+            bad = 1'b1;
+          end
+        end
+      end
+      if (bad) begin
+        errors++;
+        if (errors < 10) begin
+          $display(
+              "mismatch at cycle %0d, accumulation %0d: x %0d/%0d y %0d/%0d quad %0b/%0b first %0b/%0b last %0b/%0b job %0b",
+              cycle, e.acc, drain.x, e.x, drain.y, e.y, drain.quad, e.quad, drain.first, e.first,
+              drain.last, e.last, drain.job === acc_job[e.acc]);
+          for (int l = 0; l < LANES; l++) begin
+            $display("  lane %0d pixel 0: got %09h expected %09h", l, drain.data[0][l],
+                     e.data[0][l]);
+          end
+        end
+      end
+
+      // Time the drain of each FP16 job from its first to its last beat
+      if (e.first) begin
+        job_first_cycle = cycle;
+        job_beats = 0;
+      end
+      job_beats++;
+      if (e.last && e.fp) begin
+        fp_jobs_timed++;
+        fp_job_beats += job_beats;
+        fp_job_cycles += cycle - job_first_cycle + 1;
+        if (check_rate && cycle - job_first_cycle + 1 != longint'(job_beats)) begin
+          $display("TEST FAILED: accumulation %0d drained %0d beats in %0d cycles", e.acc,
+                   job_beats, cycle - job_first_cycle + 1);
+          errors++;
+        end
+      end
     end
-  end
+  endtask
 
   // Reset in mid-traffic: drop every accumulation already started and go on
   // with the next. Each accumulation writes its rows before adding, so later
@@ -410,25 +275,14 @@ module tb_pnp_acc_fp;
       while (cycle < reset_at) @(posedge clk);
       $display("reset at cycle %0d: %0d accumulations started, %0d beats checked", cycle, started,
                beats_seen);
-      rst_n <= 1'b0;
-      traffic_on = 1'b0;
-      repeat (3) @(posedge clk);
-      step_q = {};
-      job_q = {};
-      expect_drained_q = {};
+      reset_begin();
       foreach (expect_q[i]) begin
         if (expect_q[i].acc >= started) kept.push_back(expect_q[i]);
       end
       $display("dropping %0d expected beats of the started accumulations",
                expect_q.size() - kept.size());
       expect_q = kept;
-      buf_free = 2'b11;
-
-      // Offer a step in the first cycle after the reset ends
-      @(posedge clk);
-      traffic_on = 1'b1;
-      rst_n <= 1'b1;
-      resets_done++;
+      reset_end();
     end
   end
 
@@ -470,13 +324,7 @@ module tb_pnp_acc_fp;
         "accumulator FP16 test %s: %0d accumulations, %0d steps, %0d beats, stall %0d%%, gaps %0d%%, FP16 to INT8 spacing %0d",
         vectors, accums.size(), steps_all.size(), expect_q.size(), stall_pct, gap_pct,
         fp_to_int_gap);
-    rst_n = 1'b0;
-    buf_free = 2'b11;
-    repeat (4) @(posedge clk);
-    traffic_on = 1'b1;
-    @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+    start_traffic();
 
     for (int n = 0; n < accums.size(); n++) begin
       accum_t a;
@@ -486,7 +334,7 @@ module tb_pnp_acc_fp;
       while (!buf_free[a.buffer]) @(posedge clk);
       buf_free[a.buffer] = 1'b0;
       started = n + 1;
-      acc_job[n] = random_job(a);
+      acc_job[n] = random_job(a.buffer, a.mode, a.fp16, a.tiles);
       job_q.push_back(acc_job[n]);
       for (int s = 0; s < a.steps; s++) begin
         step_q.push_back(steps_all[a.first_step+s]);
@@ -502,20 +350,12 @@ module tb_pnp_acc_fp;
       while (resets_done == 0) @(posedge clk);
     end
     while (expect_q.size() > 0 || expect_drained_q.size() > 0) @(posedge clk);
-    repeat (10) @(posedge clk);
-    if (!idle) begin
-      $display("TEST FAILED: not idle at the end");
-      errors++;
-    end
+    check_end();
     $display("%0d beats checked (%0d NaN lanes), %0d drains, %0d errors", beats_seen, nan_beats,
              drained_seen, errors);
     if (fp_jobs_timed > 0) begin
       $display("FP16 drain: %0d beats in %0d cycles over %0d jobs", fp_job_beats, fp_job_cycles,
                fp_jobs_timed);
-    end
-    if ($test$plusargs("reset_at") && resets_done == 0) begin
-      $display("TEST FAILED: the run ended before its reset");
-      errors++;
     end
     if (errors == 0) begin
       void'($system({"rm -f ", vector_base, ".stim ", vector_base, ".beats"}));
