@@ -93,7 +93,10 @@ APB registers
 -------------
 
 The APB4 slave answers every access with zero wait states: ``o_apb_pready``
-is high in the access phase. An access to an address not listed below
+is high in the access phase. A read returns the value that the register holds
+in the cycle of its setup phase, so an update that takes effect at the end of
+that cycle is seen only by the next read. A read of CYCLE_LO or MAC_BUSY_LO
+captures the upper half in that same cycle. An access to an address not listed below
 completes with ``o_apb_pslverr`` high, reads as zero and changes nothing. A
 write to a read-only register or field is ignored without an error. Writes
 apply only the bytes whose ``i_apb_pstrb`` bit is set. Reserved bits read as
@@ -267,6 +270,8 @@ update reach the same register in one cycle, the outcome is:
   abort runs is ignored.
 - RING_BASE_LO, RING_BASE_HI and RING_SIZE writes are ignored while
   CTRL.ENABLE or STATUS.BUSY is set.
+- A read whose setup phase falls in the cycle of a hardware update returns
+  the value before the update.
 
 Descriptor ring
 ---------------

@@ -122,10 +122,12 @@ module pnp_cmd
   logic apb_ready_r;
   logic apb_access;
   logic apb_wr;
-  logic apb_rd;
+  logic apb_setup_rd;
   logic apb_mapped;
   logic [APB_AW-1:0] apb_addr;
   logic [APB_DW-1:0] apb_rdata;
+  logic [APB_DW-1:0] apb_prdata_r;
+  logic apb_slverr_r;
 
   // Programmed state
   logic enable_r;
@@ -237,7 +239,11 @@ module pnp_cmd
   assign apb_addr = {i_apb_paddr[APB_AW-1:2], 2'b00};
   assign apb_access = i_apb_psel && i_apb_penable && apb_ready_r;
   assign apb_wr = apb_access && i_apb_pwrite && apb_mapped;
-  assign apb_rd = apb_access && !i_apb_pwrite && apb_mapped;
+
+  // Reads are decoded in the setup phase and answered from a register in the
+  // access phase, which keeps the read multiplexer off the output port. A
+  // read therefore returns the value that the register holds in the setup cycle.
+  assign apb_setup_rd = i_apb_psel && !i_apb_pwrite && !apb_access;
 
   always_comb begin
     case (apb_addr)
@@ -263,8 +269,8 @@ module pnp_cmd
   assign wr_event_clr = apb_wr && (apb_addr == REG_EVENT_CLR) && i_apb_pstrb[0];
   assign ring_locked = enable_r || busy_r;
 
-  assign rd_cycle_lo = apb_rd && (apb_addr == REG_CYCLE_LO);
-  assign rd_mac_busy_lo = apb_rd && (apb_addr == REG_MAC_BUSY_LO);
+  assign rd_cycle_lo = apb_setup_rd && (apb_addr == REG_CYCLE_LO);
+  assign rd_mac_busy_lo = apb_setup_rd && (apb_addr == REG_MAC_BUSY_LO);
 
   // Decode control bits
   assign abort_request = wr_ctrl && i_apb_pwdata[CTRL_ABORT];
@@ -715,10 +721,21 @@ module pnp_cmd
     endcase
   end
 
+  // Register the answer ahead of the access phase
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      apb_prdata_r <= '0;
+      apb_slverr_r <= 1'b0;
+    end else begin
+      apb_prdata_r <= apb_setup_rd ? apb_rdata : '0;
+      apb_slverr_r <= i_apb_psel && !apb_access && !apb_mapped;
+    end
+  end
+
   // Gate with the reset input so that no transfer completes in the first reset cycle
   assign o_apb_pready  = apb_ready_r && i_rst_n;
-  assign o_apb_pslverr = apb_access && !apb_mapped;
-  assign o_apb_prdata  = apb_rd ? apb_rdata : '0;
+  assign o_apb_pslverr = apb_access && apb_slverr_r;
+  assign o_apb_prdata  = apb_prdata_r;
 
   // Assertions
 

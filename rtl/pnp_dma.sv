@@ -173,6 +173,28 @@ module pnp_dma
   logic load_take;
   logic store_take;
 
+  logic drop_valid_r;
+  idx_t drop_idx_r;
+  idx_t cons_idx_r;
+  idx_t ring_mask_r;
+
+  // Register the drop inputs, which fan out to every stage. A drop then takes
+  // effect one cycle after the error is recorded, and a burst issued in that
+  // cycle drains like any other.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_valid_r <= 1'b0;
+    end else begin
+      drop_valid_r <= i_drop_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    drop_idx_r  <= i_drop_idx;
+    cons_idx_r  <= i_cons_idx;
+    ring_mask_r <= i_ring_mask;
+  end
+
   // Task intake; an abort admits no new task
   assign o_load_ready = ld_walk_ready && !i_abort;
   assign load_take = i_load_valid && o_load_ready;
@@ -200,10 +222,10 @@ module pnp_dma
       .i_row(ld_row),
       .o_row_ready(ld_row_ready),
       .i_abort(i_abort),
-      .i_drop_valid(i_drop_valid),
-      .i_drop_idx(i_drop_idx),
-      .i_cons_idx(i_cons_idx),
-      .i_ring_mask(i_ring_mask),
+      .i_drop_valid(drop_valid_r),
+      .i_drop_idx(drop_idx_r),
+      .i_cons_idx(cons_idx_r),
+      .i_ring_mask(ring_mask_r),
       .o_burst_valid(ld_burst_valid),
       .o_burst(ld_burst),
       .i_burst_pop(ld_burst_pop),
@@ -230,10 +252,10 @@ module pnp_dma
       .o_fetch_beat_data(o_fetch_beat_data),
       .o_fetch_beat_last(o_fetch_beat_last),
       .i_abort(i_abort),
-      .i_drop_valid(i_drop_valid),
-      .i_drop_idx(i_drop_idx),
-      .i_cons_idx(i_cons_idx),
-      .i_ring_mask(i_ring_mask),
+      .i_drop_valid(drop_valid_r),
+      .i_drop_idx(drop_idx_r),
+      .i_cons_idx(cons_idx_r),
+      .i_ring_mask(ring_mask_r),
       .o_axi_arid(o_axi_arid),
       .o_axi_araddr(o_axi_araddr),
       .o_axi_arlen(o_axi_arlen),
@@ -271,10 +293,10 @@ module pnp_dma
       .i_src_data(spr_beat_data[0]),
       .o_src_pop(la_src_pop),
       .i_abort(i_abort),
-      .i_drop_valid(i_drop_valid),
-      .i_drop_idx(i_drop_idx),
-      .i_cons_idx(i_cons_idx),
-      .i_ring_mask(i_ring_mask),
+      .i_drop_valid(drop_valid_r),
+      .i_drop_idx(drop_idx_r),
+      .i_cons_idx(cons_idx_r),
+      .i_ring_mask(ring_mask_r),
       .o_spw_valid(la_spw_valid),
       .o_spw_en(la_spw_en),
       .o_spw_addr(la_spw_addr),
@@ -312,10 +334,10 @@ module pnp_dma
       .i_row(st_row),
       .o_row_ready(st_row_ready),
       .i_abort(i_abort),
-      .i_drop_valid(i_drop_valid),
-      .i_drop_idx(i_drop_idx),
-      .i_cons_idx(i_cons_idx),
-      .i_ring_mask(i_ring_mask),
+      .i_drop_valid(drop_valid_r),
+      .i_drop_idx(drop_idx_r),
+      .i_cons_idx(cons_idx_r),
+      .i_ring_mask(ring_mask_r),
       .o_spr_valid(sr_spr_valid),
       .o_spr_en(sr_spr_en),
       .o_spr_addr(sr_spr_addr),
@@ -336,10 +358,10 @@ module pnp_dma
       .i_src_data(spr_beat_data[1]),
       .o_src_pop(sa_src_pop),
       .i_abort(i_abort),
-      .i_drop_valid(i_drop_valid),
-      .i_drop_idx(i_drop_idx),
-      .i_cons_idx(i_cons_idx),
-      .i_ring_mask(i_ring_mask),
+      .i_drop_valid(drop_valid_r),
+      .i_drop_idx(drop_idx_r),
+      .i_cons_idx(cons_idx_r),
+      .i_ring_mask(ring_mask_r),
       .i_slot_avail(wr_slot_avail),
       .i_slot_id(wr_slot_id),
       .o_slot_take(sa_slot_take),
@@ -378,10 +400,10 @@ module pnp_dma
       .i_aw_entry(sa_aw_entry),
       .o_aw_full(wr_aw_full),
       .i_abort(i_abort),
-      .i_drop_valid(i_drop_valid),
-      .i_drop_idx(i_drop_idx),
-      .i_cons_idx(i_cons_idx),
-      .i_ring_mask(i_ring_mask),
+      .i_drop_valid(drop_valid_r),
+      .i_drop_idx(drop_idx_r),
+      .i_cons_idx(cons_idx_r),
+      .i_ring_mask(ring_mask_r),
       .o_axi_awid(o_axi_awid),
       .o_axi_awaddr(o_axi_awaddr),
       .o_axi_awlen(o_axi_awlen),

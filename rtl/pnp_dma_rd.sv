@@ -58,6 +58,11 @@ module pnp_dma_rd
     logic last;
   } rbeat_t;
 
+  // Descriptor fetch request, sampled a cycle ahead
+  logic fetch_seen_r;
+  addr_t fetch_addr_r;
+  idx_t fetch_idx_r;
+
   // Burst generator
   logic row_active_r;
   logic [AXI_AW-OFFSET_W-1:0] row_beat_r;
@@ -132,10 +137,26 @@ module pnp_dma_rd
   assign alloc_slot = alloc_r[SLOT_W-1:0];
   assign retire_slot = retire_r[SLOT_W-1:0];
 
+  // Take a fetch only in its second cycle of valid, from the copy registered
+  // in the first, so that the request port drives nothing but registers. The
+  // request is held until it is taken, so the copy matches the port.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_seen_r <= 1'b0;
+    end else begin
+      fetch_seen_r <= i_fetch_valid && !take_fetch;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fetch_addr_r <= i_fetch_addr;
+    fetch_idx_r  <= i_fetch_idx;
+  end
+
   // Pick the next burst: fetches first
   assign burst_room = (BEAT_W + 1)'(BURST_MAX) - (BEAT_W + 1)'(row_beat_r[BEAT_W-1:0]);
   assign burst_beats = (row_left_r < ELEMS_W'(burst_room)) ? (BEAT_W + 1)'(row_left_r) : burst_room;
-  assign o_fetch_ready = !i_abort && slot_free && !ar_valid_r;
+  assign o_fetch_ready = !i_abort && slot_free && !ar_valid_r && fetch_seen_r;
   assign take_fetch = i_fetch_valid && o_fetch_ready;
   assign issue_spad = !take_fetch && row_active_r && row_spad_r && (!spr_valid_r || i_spr_ready);
   // A burst of a dropped descriptor takes a slot but no AR, and retires with
@@ -189,7 +210,7 @@ module pnp_dma_rd
   always_ff @(posedge i_clk) begin
     if (take_fetch) begin
       ar_id_r   <= alloc_slot;
-      ar_addr_r <= {i_fetch_addr[AXI_AW-1:OFFSET_W], OFFSET_W'(0)};
+      ar_addr_r <= {fetch_addr_r[AXI_AW-1:OFFSET_W], OFFSET_W'(0)};
       ar_len_r  <= FETCH_LEN;
     end else if (issue_axi) begin
       ar_id_r   <= alloc_slot;
@@ -252,8 +273,8 @@ module pnp_dma_rd
   always_ff @(posedge i_clk) begin
     if (alloc) begin
       slot_len_r[alloc_slot] <= take_fetch ? BEAT_W'(FETCH_LEN) : BEAT_W'(burst_beats - 1'b1);
-      slot_idx_r[alloc_slot] <= take_fetch ? i_fetch_idx : row_idx_r;
-      slot_addr_r[alloc_slot] <= take_fetch ? {i_fetch_addr[AXI_AW-1:OFFSET_W], OFFSET_W'(0)} :
+      slot_idx_r[alloc_slot] <= take_fetch ? fetch_idx_r : row_idx_r;
+      slot_addr_r[alloc_slot] <= take_fetch ? {fetch_addr_r[AXI_AW-1:OFFSET_W], OFFSET_W'(0)} :
           {row_beat_r, OFFSET_W'(0)};
     end
   end
@@ -350,11 +371,13 @@ module pnp_dma_rd
   assign o_beat_valid = !out_empty && !out_head.fetch;
   assign o_beat_data = out_head.data;
 
+  // Fetch beats are delivered during an abort too, because the command
+  // processor finishes an abort only after the last beat of its fetch
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fetch_beat_valid_r <= 1'b0;
     end else begin
-      fetch_beat_valid_r <= !out_empty && out_head.fetch && !i_abort;
+      fetch_beat_valid_r <= !out_empty && out_head.fetch;
     end
   end
 
@@ -391,8 +414,11 @@ module pnp_dma_rd
                    slot_rcvd_r[i_axi_rid] <= (BEAT_W + 1)'(slot_len_r[i_axi_rid]) &&
                    (i_axi_rlast == (slot_rcvd_r[i_axi_rid] == (BEAT_W + 1)'(slot_len_r[i_axi_rid]))))
   else $error("pnp_dma_rd: R beat count or RLAST wrong for ARID %0h", $sampled(i_axi_rid));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_fetch |-> i_fetch_addr[OFFSET_W-1:0] == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_fetch |-> fetch_addr_r[OFFSET_W-1:0] == '0)
   else $error("pnp_dma_rd: descriptor address not aligned to a beat");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_fetch |->
+                   fetch_addr_r == i_fetch_addr && fetch_idx_r == i_fetch_idx)
+  else $error("pnp_dma_rd: fetch request changed while it waited");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> slot_free)
   else $error("pnp_dma_rd: read slot reused while in flight");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_arvalid && !i_axi_arready |=>

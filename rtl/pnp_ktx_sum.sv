@@ -23,13 +23,14 @@ module pnp_ktx_sum
 
   localparam int unsigned PART_W = WREG_W + 2;
   localparam int unsigned PASS_W = WREG_W + 3;
-  localparam int unsigned PTR_W = $clog2(DEPTH);
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
   typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [PASS_W-1:0] pass_sum_t;
-  typedef logic [PTR_W-1:0] ptr_t;
-  typedef logic [COUNT_W-1:0] count_t;
+
+  typedef struct packed {
+    logic   buffer;
+    wsums_t sums;
+  } done_t;
 
   part_t [LANES-1:0][1:0] part;
   logic a_valid_r;
@@ -41,11 +42,10 @@ module pnp_ktx_sum
   wsums_t total;
   wsums_t acc_r;
 
-  wsums_t fifo_sums_r[DEPTH];
-  logic [DEPTH-1:0] fifo_buf_r;
-  ptr_t fifo_wr_r;
-  ptr_t fifo_rd_r;
-  count_t fifo_count_r;
+  done_t done_in;
+  done_t done_head;
+  logic done_empty;
+  logic done_full;
   logic push;
   logic pop;
 
@@ -100,40 +100,37 @@ module pnp_ktx_sum
 
   // Queue finished sums until post-processing takes them
   assign push = a_valid_r && a_sum_last_r;
-  assign pop  = o_wsum_valid && i_wsum_ready;
+  assign pop = o_wsum_valid && i_wsum_ready;
 
-  always_ff @(posedge i_clk) begin
-    if (push) begin
-      fifo_sums_r[fifo_wr_r] <= total;
-      fifo_buf_r[fifo_wr_r]  <= a_buffer_r;
-    end
-  end
+  assign done_in.buffer = a_buffer_r;
+  assign done_in.sums = total;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      fifo_wr_r <= '0;
-      fifo_rd_r <= '0;
-      fifo_count_r <= '0;
-    end else begin
-      if (push) begin
-        fifo_wr_r <= (fifo_wr_r == ptr_t'(DEPTH - 1)) ? '0 : fifo_wr_r + ptr_t'(1);
-      end
-      if (pop) begin
-        fifo_rd_r <= (fifo_rd_r == ptr_t'(DEPTH - 1)) ? '0 : fifo_rd_r + ptr_t'(1);
-      end
-      fifo_count_r <= fifo_count_r + count_t'(push) - count_t'(pop);
-    end
-  end
+  pnp_fifo #(
+      .WIDTH($bits(done_t)),
+      .DEPTH(DEPTH)
+  ) u_done (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_clear),
+      .i_push (push),
+      .i_data (done_in),
+      .i_pop  (pop),
+      .o_data (done_head),
+      .o_empty(done_empty),
+      .o_full (done_full),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
-  assign o_wsum_valid = (fifo_count_r != '0);
-  assign o_wsum = fifo_sums_r[fifo_rd_r];
-  assign o_wsum_buf = fifo_buf_r[fifo_rd_r];
+  assign o_wsum_valid = !done_empty;
+  assign o_wsum = done_head.sums;
+  assign o_wsum_buf = done_head.buffer;
   assign o_busy = a_valid_r;
 
   // Assertions
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> (fifo_count_r < count_t'(DEPTH))
-      || pop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !done_full || pop);
 
   a_wsum_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

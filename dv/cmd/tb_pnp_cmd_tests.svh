@@ -44,6 +44,16 @@ function automatic int count_after(ref longint cycles[$], input longint after);
   return n;
 endfunction
 
+// Cycles of a record strictly between two cycles
+function automatic int count_between(ref longint cycles[$], input longint after,
+                                     input longint limit);
+  int n = 0;
+  foreach (cycles[i]) begin
+    if (cycles[i] > after && cycles[i] < limit) n++;
+  end
+  return n;
+endfunction
+
 function automatic addr_t random_base();
   addr_t base;
   base = {8'($urandom), 32'($urandom)};
@@ -635,6 +645,42 @@ task automatic test_counters();
   wait_cycles(3);
   expect_reg(REG_MAC_BUSY_LO, 32'(count_after(mac_high, clear_at)));
   for (int s = 0; s < 4; s++) expect_reg(stall_regs[s], 32'(count_after(stall_high[s], clear_at)));
+
+  $display("counters: a read returns the value of its setup cycle");
+  wr(REG_CTRL, CT_CNT_CLEAR);
+  @(negedge clk);
+  clear_at = apb_access_cnt;
+  fork
+    begin
+      repeat (80) begin
+        @(posedge clk);
+        mac_busy   <= 1'($urandom);
+        stall_load <= 1'($urandom);
+      end
+      @(posedge clk);
+      mac_busy   <= 1'b0;
+      stall_load <= 1'b0;
+    end
+    begin
+      for (int r = 0; r < 12; r++) begin
+        longint setup_at;
+        if (r % 2 == 0) begin
+          rd(REG_MAC_BUSY_LO, data);
+          @(negedge clk);
+          setup_at = apb_access_cnt - 1;
+          expect_eq($sformatf("MAC_BUSY_LO read with setup in cycle %0d", setup_at), data,
+                    count_between(mac_high, clear_at, setup_at));
+        end else begin
+          rd(REG_STALL_LOAD, data);
+          @(negedge clk);
+          setup_at = apb_access_cnt - 1;
+          expect_eq($sformatf("STALL_LOAD read with setup in cycle %0d", setup_at), data,
+                    count_between(stall_high[0], clear_at, setup_at));
+        end
+      end
+    end
+  join
+  wait_cycles(3);
 
   $display("counters: LO read captures HI");
   rd(REG_MAC_BUSY_LO, lo);

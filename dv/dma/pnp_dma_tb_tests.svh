@@ -435,8 +435,11 @@ endtask
 task automatic run_abort();
   dma_task_t t;
   int aw_count;
+  int ar_count;
   int limit;
   int b_before;
+  longint unsigned fetch_base;
+  bit fetch_sent;
   model_clear();
   b_before = b_count;
   for (int i = 0; i < 6; i++) begin
@@ -452,6 +455,29 @@ task automatic run_abort();
     limit++;
   end
   repeat ($urandom_range(0, 10)) @(posedge clk);
+
+  // Start a descriptor fetch and abort once its AR has gone out
+  fetch_base = next_mem();
+  fill_mem(fetch_base, DESC_BYTES);
+  fetch_beats_q.delete();
+  fetch_last_count = 0;
+  ar_count = ar_addr_seen.size();
+  fetch_q.push_back(addr_t'(fetch_base));
+  fetch_idx_q.push_back(idx_t'(5));
+  fetch_sent = 1'b0;
+  limit = 0;
+  while (!fetch_sent && limit < 20000) begin
+    @(posedge clk);
+    for (int i = ar_count; i < ar_addr_seen.size(); i++) begin
+      if (ar_addr_seen[i] == addr_t'(fetch_base)) fetch_sent = 1'b1;
+    end
+    limit++;
+  end
+  if (!fetch_sent) begin
+    $display("ERROR abort: the descriptor fetch was never issued");
+    errors++;
+  end
+
   $display("abort after %0d AW and %0d B handshakes", aw_addr_seen.size() - aw_count,
            b_count - b_before);
   abort = 1'b1;
@@ -470,6 +496,22 @@ task automatic run_abort();
     $display("ERROR abort: write bursts left without a response");
     errors++;
   end
+
+  // The fetch issued before the abort still delivers all its beats
+  if (fetch_last_count != 1 || fetch_beats_q.size() != DESC_BEATS) begin
+    $display("ERROR abort: fetch in flight gave %0d beats and %0d last beats, expected %0d and 1",
+             fetch_beats_q.size(), fetch_last_count, DESC_BEATS);
+    errors++;
+  end
+  foreach (fetch_beats_q[i]) begin
+    logic [AXI_DW-1:0] expected;
+    for (int b = 0; b < 32; b++) expected[b*8+:8] = u_mem.read_byte(fetch_base + i * 32 + b);
+    if (fetch_beats_q[i] !== expected) begin
+      $display("ERROR abort: beat %0d of the fetch in flight differs", i);
+      errors++;
+    end
+  end
+  $display("check abort: fetch in flight delivered %0d beats", fetch_beats_q.size());
   load_done_q.delete();
   store_done_q.delete();
   read_done_q.delete();
