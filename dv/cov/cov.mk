@@ -4,7 +4,8 @@ COV_DIR := $(BUILD)/cov
 
 .PHONY: coverage
 
-# The wide strip cases take about 20 minutes each in the unoptimized coverage build
+# Allow a case an hour, because the wide strip cases take several minutes even
+# in the optimized build and far longer on a loaded machine
 coverage: cases
 	@echo "coverage: every registered case once, on its first seed, into $(COV_DIR)"
-	$(PYTHON) dv/cov/cov_run.py --out $(COV_DIR) --timeout 3600
+	$(PYTHON) dv/cov/cov_run.py --out $(COV_DIR) --timeout 3600 $(if $(COV_JOBS),--jobs $(COV_JOBS))

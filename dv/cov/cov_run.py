@@ -1,13 +1,16 @@
 #!/usr/bin/env python3
 """Build the testbenches with coverage, run every registered case once and merge the data."""
 import argparse
-import concurrent.futures
+import heapq
 import json
 import os
+import resource
 import shutil
 import subprocess
 import sys
+import threading
 import time
+import traceback
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
@@ -17,17 +20,33 @@ import run_tests  # noqa: E402
 import cov_report  # noqa: E402
 
 COVER_FILE = "dv/cov/pnp_cover.sv"
+SCOPE_FILE = "dv/cov/scope.vlt"
 TOP_SOURCE = "rtl/pnp_top.sv"
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert",
     "--coverage-line", "--coverage-user",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    # Compile the model without optimisation. Some testbenches unroll into C++
-    # functions that take tens of minutes at -Os, and every case runs in seconds.
-    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
 ]
+# Compile the model's per-cycle code at -O1: the long top-level cases run several
+# times faster than at -O0, and the build takes about as long again, where -O2 and
+# -Os cost far more build time for little more speed. Cold code stays at -O0.
+OPT_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
 RUN_FLAGS = "+verilator+rand+reset+2"
+
+# First guesses for a run without earlier times, in seconds. A top-level case
+# takes roughly in proportion to the size of its generated inputs and results.
+BUILD_GUESS = {"tb_top": 900.0}
+BUILD_GUESS_OTHER = 120.0
+CASE_GUESS = 10.0
+CASE_BYTES_PER_SECOND = 20000.0
+
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(f"cov: {text}", flush=True)
 
 
 def flat_sources(flist, seen=None):
@@ -76,25 +95,110 @@ def read_case_skips(path):
     return skips
 
 
-def build(key, outdir, jobs):
-    """Verilate and compile one testbench; return (key, binary or None, seconds, log)."""
+def folder_bytes(path):
+    total = 0
+    for folder, _, files in os.walk(path):
+        total += sum(os.path.getsize(os.path.join(folder, name)) for name in files)
+    return total
+
+
+def case_guess(case):
+    """Seconds that a case is expected to take when no earlier time is known."""
+    for word in case[5].split():
+        if word.startswith("+case="):
+            folder = os.path.join(ROOT, word[len("+case="):])
+            if os.path.isdir(folder):
+                return CASE_GUESS + folder_bytes(folder) / CASE_BYTES_PER_SECOND
+    return CASE_GUESS
+
+
+class Pool:
+    """Run jobs on a fixed number of slots, the highest priority first.
+
+    A job takes as many slots as it says (a build runs the compiler on several),
+    and a running job may queue more jobs. run() returns when nothing is queued
+    or running."""
+
+    def __init__(self, slots):
+        self.slots = slots
+        self.free = slots
+        self.running = 0
+        self.count = 0
+        self.queue = []
+        self.cond = threading.Condition()
+        self.errors = []
+
+    def submit(self, priority, cost, work, *args):
+        with self.cond:
+            heapq.heappush(self.queue, (-priority, self.count, min(cost, self.slots), work, args))
+            self.count += 1
+            self.cond.notify_all()
+
+    def run(self):
+        while True:
+            with self.cond:
+                while not (self.queue and self.queue[0][2] <= self.free):
+                    if not self.queue and not self.running:
+                        return
+                    self.cond.wait()
+                _, _, cost, work, args = heapq.heappop(self.queue)
+                self.free -= cost
+                self.running += 1
+            threading.Thread(target=self._work, args=(cost, work, args), daemon=True).start()
+
+    def _work(self, cost, work, args):
+        try:
+            work(*args)
+        except Exception:  # noqa: BLE001
+            with self.cond:
+                self.errors.append(traceback.format_exc())
+        finally:
+            with self.cond:
+                self.free += cost
+                self.running -= 1
+                self.cond.notify_all()
+
+
+def build(key, outdir, jobs, reuse=False):
+    """Verilate and compile one testbench; return (binary or None, seconds, log)."""
     flist, top = key
     name = top + "__" + flist.replace("/", "_").replace(".f", "")
     mdir = os.path.join(outdir, "obj", name)
     log = os.path.join(outdir, "obj", name + ".log")
+    sources = [flist, SCOPE_FILE] + flat_sources(flist)
+    cmd = ["verilator"] + VERILATOR_FLAGS + OPT_FLAGS + [SCOPE_FILE, "--top-module", top, "-f", flist]
+    if TOP_SOURCE in sources:
+        cmd.append(COVER_FILE)
+        sources.append(COVER_FILE)
+    cmd += ["-Mdir", mdir]
+    binary = os.path.join(mdir, "V" + top)
+
+    # Keep the last build when asked to, if it used the same options and no source is newer
+    if reuse and os.path.exists(binary) and os.path.exists(log):
+        with open(log) as handle:
+            last_cmd = handle.readline().split(" -j ")[0].strip()
+        built = os.path.getmtime(binary)
+        if last_cmd == " ".join(cmd) and all(os.path.getmtime(os.path.join(ROOT, source)) < built
+                                             for source in sources):
+            return binary, 0.0, log
+
     shutil.rmtree(mdir, ignore_errors=True)
     os.makedirs(mdir)
-    cmd = ["verilator"] + VERILATOR_FLAGS + ["--top-module", top, "-f", flist]
-    if TOP_SOURCE in flat_sources(flist):
-        cmd.append(COVER_FILE)
-    cmd += ["-Mdir", mdir, "-j", str(jobs)]
+    cmd += ["-j", str(jobs)]
     start = time.time()
     proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     with open(log, "w") as handle:
         handle.write(" ".join(cmd) + "\n" + proc.stdout + proc.stderr)
-    binary = os.path.join(mdir, "V" + top)
     ok = proc.returncode == 0 and os.path.exists(binary)
-    return key, binary if ok else None, time.time() - start, log
+    return binary if ok else None, time.time() - start, log
+
+
+def load_times(path):
+    try:
+        times = json.load(open(path))
+    except (OSError, ValueError):
+        times = {}
+    return {"builds": times.get("builds", {}), "cases": times.get("cases", {})}
 
 
 def main():
@@ -102,13 +206,18 @@ def main():
     parser.add_argument("--lists", default="dv/**/tests.list")
     parser.add_argument("--known", default="dv/tests/known_failing.list")
     parser.add_argument("--out", default="build/cov")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+                        help="processor slots shared by the builds and the cases")
+    parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit of one case")
     parser.add_argument("--exclusions", default="dv/cov/exclusions.list")
     parser.add_argument("--skips", default="dv/cov/skipped_benches.list")
     parser.add_argument("--case-skips", default="dv/cov/skipped_cases.list")
+    parser.add_argument("--filter", default="", help="run only the cases whose name holds this")
+    parser.add_argument("--reuse", action="store_true",
+                        help="keep each build of the last run that is newer than its sources")
     parser.add_argument("--target", type=float, default=90.0)
     opts = parser.parse_args()
+    started = time.time()
 
     outdir = os.path.join(ROOT, opts.out)
     datadir = os.path.join(outdir, "data")
@@ -119,74 +228,56 @@ def main():
 
     for tool in ("verilator", "verilator_coverage"):
         if not shutil.which(tool):
-            print(f"cov: {tool} is not installed")
+            say(f"{tool} is not installed")
             return 1
     version = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
-    print(f"cov: {version.strip()}", flush=True)
+    say(version.strip())
 
     cases = first_seed_cases(opts.lists)
     if not cases:
         sys.exit("cov: no test cases registered")
-    # Leave out the testbenches that the skip list names, each with its reason
+
+    # Leave out the testbenches and cases of the skip lists, each with its reason
     skipped = read_skips(os.path.join(ROOT, opts.skips))
     for (flist, top), why in sorted(skipped.items()):
         count = sum(1 for c in cases if (c[1], c[2]) == (flist, top))
-        print(f"cov: skipped {top} from {flist} ({count} cases): {why}", flush=True)
+        say(f"skipped {top} from {flist} ({count} cases): {why}")
     cases = [c for c in cases if (c[1], c[2]) not in skipped]
     skipped_cases = read_case_skips(os.path.join(ROOT, opts.case_skips))
     for name, why in sorted(skipped_cases.items()):
-        print(f"cov: skipped case {name}: {why}", flush=True)
+        say(f"skipped case {name}: {why}")
     cases = [c for c in cases if c[0].rsplit(".s", 1)[0] not in skipped_cases]
+    if opts.filter:
+        cases = [c for c in cases if opts.filter in c[0]]
+        say(f"only the cases whose name holds '{opts.filter}'; no figure is checked")
     known = run_tests.read_known(os.path.join(ROOT, opts.known))
-    # Start the slowest builds first, by the times of the last run
-    times_path = os.path.join(outdir, "obj", "build_times.json")
-    try:
-        last_times = json.load(open(times_path))
-    except (OSError, ValueError):
-        last_times = {}
-    keys = sorted({(c[1], c[2]) for c in cases},
-                  key=lambda k: (-last_times.get(" ".join(k), 0.0), k[1] != "tb_top", k))
-    print(f"cov: {len(cases)} cases on {len(keys)} testbenches", flush=True)
 
-    # Build every testbench once, the top level first because it takes longest
-    binaries = {}
+    # Expect the times of the last run, or a guess
+    times_path = os.path.join(outdir, "obj", "times.json")
+    last = load_times(times_path)
+    by_bench = {}
+    for case in cases:
+        by_bench.setdefault((case[1], case[2]), []).append(case)
+    case_expect = {c[0]: last["cases"].get(c[0]) or case_guess(c) for c in cases}
+    say(f"{len(cases)} cases on {len(by_bench)} testbenches, {opts.jobs} slots")
+
+    pool = Pool(opts.jobs)
+    lock = threading.Lock()
     problems = []
-    workers = min(len(keys), 4)
-    with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-        futures = [pool.submit(build, key, outdir, max(2, opts.jobs // 2)) for key in keys]
-        for future in concurrent.futures.as_completed(futures):
-            key, binary, secs, log = future.result()
-            state = "built" if binary else "FAILED"
-            print(f"cov: {state} {key[1]} from {key[0]} ({secs:.0f} s)"
-                  f"{'' if binary else '  log: ' + os.path.relpath(log, ROOT)}", flush=True)
-            last_times[" ".join(key)] = secs
-            if binary:
-                binaries[key] = binary
-            else:
-                problems.append(f"build of {key[1]} from {key[0]} failed")
-
-    with open(times_path, "w") as handle:
-        json.dump(last_times, handle, indent=1)
-
-    # Run each case from its testbench's binary
     passed = []
-    with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
-        futures = []
-        for case in cases:
-            name, flist, top = case[:3]
-            if (flist, top) not in binaries:
-                problems.append(f"{name} not run: its testbench did not build")
-                continue
-            dat = os.path.join(datadir, name + ".dat")
-            template = (f"{binaries[(flist, top)]} {RUN_FLAGS} +verilator+seed+{{seed}} "
-                        f"+verilator+coverage+file+{dat} {{args}}")
-            futures.append(pool.submit(run_tests.run_case, case, template, logdir, opts.timeout))
-        for future in concurrent.futures.as_completed(futures):
-            name, ok, secs, log = future.result()
-            base = name.rsplit(".s", 1)[0]
-            dat = os.path.join(datadir, name + ".dat")
-            if ok and not os.path.exists(dat):
-                ok = False
+    new_times = {"builds": dict(last["builds"]), "cases": dict(last["cases"])}
+
+    def run_one(case, binary):
+        name = case[0]
+        base = name.rsplit(".s", 1)[0]
+        dat = os.path.join(datadir, name + ".dat")
+        template = (f"{binary} {RUN_FLAGS} +verilator+seed+{{seed}} "
+                    f"+verilator+coverage+file+{dat} {{args}}")
+        _, ok, secs, log = run_tests.run_case(case, template, logdir, opts.timeout)
+        if ok and not os.path.exists(dat):
+            ok = False
+        with lock:
+            new_times["cases"][name] = secs
             if ok:
                 passed.append(dat)
                 state = "XPASS" if base in known else "PASS"
@@ -194,11 +285,47 @@ def main():
                 state = "XFAIL" if base in known else "FAIL"
                 if base not in known:
                     problems.append(f"{name} failed under coverage: {os.path.relpath(log, ROOT)}")
-            print(f"cov: {state:5} {name} ({secs:.0f} s)"
-                  f"{'' if ok else '  log: ' + os.path.relpath(log, ROOT)}", flush=True)
-    print(f"cov: {len(passed)} of {len(cases)} cases passed and give data", flush=True)
+        say(f"{state:5} {name} ({secs:.0f} s)" + ("" if ok else f"  log: {os.path.relpath(log, ROOT)}"))
+
+    def build_one(key, jobs):
+        binary, secs, log = build(key, outdir, jobs, opts.reuse)
+        state = "FAILED" if not binary else "built" if secs else "kept"
+        say(f"{state} {key[1]} from {key[0]} ({secs:.0f} s)"
+            + ("" if binary else f"  log: {os.path.relpath(log, ROOT)}"))
+        with lock:
+            if secs:
+                new_times["builds"][" ".join(key)] = secs
+            if not binary:
+                problems.append(f"build of {key[1]} from {key[0]} failed")
+                for case in by_bench[key]:
+                    problems.append(f"{case[0]} not run: its testbench did not build")
+                return
+        for case in by_bench[key]:
+            pool.submit(case_expect[case[0]], 1, run_one, case, binary)
+
+    # Queue every build; each queues its cases when done. The priority is the
+    # longest chain of work behind a job, so the top-level build and its longest
+    # cases start first, and short unit cases fill the slots that are left.
+    for key, bench_cases in by_bench.items():
+        expect = last["builds"].get(" ".join(key)) or BUILD_GUESS.get(key[1], BUILD_GUESS_OTHER)
+        longest = max(case_expect[c[0]] for c in bench_cases)
+        # Compile the top level on half the slots, and each unit bench on one,
+        # because only the top-level build is on the longest path
+        jobs = max(2, opts.jobs // 2) if key[1] in BUILD_GUESS else 1
+        pool.submit(expect + longest, jobs, build_one, key, jobs)
+    pool.run()
+
+    with open(times_path, "w") as handle:
+        json.dump(new_times, handle, indent=1, sort_keys=True)
+    for error in pool.errors:
+        print(error)
+        problems.append("the coverage runner stopped on an internal error")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    say(f"{len(passed)} of {len(cases)} cases passed and give data "
+        f"({time.time() - started:.0f} s for builds and runs, "
+        f"{usage.ru_utime + usage.ru_stime:.0f} s of processor time)")
     if not passed:
-        print("cov: no coverage data")
+        say("no coverage data")
         return 1
 
     # Merge the data of the passing cases
@@ -212,22 +339,25 @@ def main():
         ["verilator_coverage", "--annotate", annotate, "--annotate-min", "1", merged],
     ]
     for cmd in steps:
-        print(f"cov: {' '.join(cmd[:3])} ...", flush=True)
+        say(f"{' '.join(cmd[:3])} ...")
         proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
         if proc.returncode != 0:
             print(proc.stdout + proc.stderr)
-            print(f"cov: {cmd[0]} {cmd[1]} failed")
+            say(f"{cmd[0]} {cmd[1]} failed")
             return 1
 
     # Summarise and check the targets
     report_ok = cov_report.report(merged, os.path.join(ROOT, opts.exclusions), opts.target,
                                   os.path.join(outdir, "summary.txt"), ROOT)
     for problem in problems:
-        print(f"cov: {problem}")
+        say(problem)
+    if opts.filter:
+        say(f"coverage of a filtered run is not checked ({time.time() - started:.0f} s)")
+        return 1 if problems else 0
     if problems or not report_ok:
-        print("cov: coverage FAILED")
+        say(f"coverage FAILED ({time.time() - started:.0f} s)")
         return 1
-    print("cov: coverage passed")
+    say(f"coverage passed ({time.time() - started:.0f} s)")
     return 0
 
 

@@ -55,7 +55,8 @@ module tb_pnp_ktx;
     PHASE_THROUGHPUT
   } phase_e;
 
-  logic clk;
+  // Start the clock low with no edge at time zero, so the cycle process first runs at 10
+  logic clk = 1'b0;
   logic rst_n;
   logic kreq_valid;
   kreq_t kreq;
@@ -155,6 +156,8 @@ module tb_pnp_ktx;
   int set_gap_count;
   bit measure_gaps;
   bit last_set_fp16;
+  event sample_time;
+  event sampled;
 
   task automatic fail(string what);
     errors++;
@@ -190,6 +193,9 @@ module tb_pnp_ktx;
     e.mode = p.mode;
     e.fp16 = 1'b1;
     e.groups = '0;
+    // Keep the set loops rolled in Verilator, whose unrolled copies of them
+    // take the C++ compiler many minutes
+    /*verilator unroll_disable*/
     for (int grp = 0; grp < GROUPS; grp++) begin
       for (int o = 0; o < LANES; o++) begin
         for (int i = 0; i < LANES; i++) begin
@@ -197,6 +203,7 @@ module tb_pnp_ktx;
         end
       end
     end
+    /*verilator unroll_disable*/
     for (int grp = 0; grp < GROUPS; grp++) begin
       int src;
       if ((c.groups == 1) || (grp < c.groups)) begin
@@ -218,6 +225,7 @@ module tb_pnp_ktx;
     e.mode   = p.mode;
     e.fp16   = 1'b0;
     e.groups = '1;
+    /*verilator unroll_disable*/
     for (int o = 0; o < LANES; o++) begin
       for (int i = 0; i < LANES; i++) begin
         int g[3][3];
@@ -252,6 +260,7 @@ module tb_pnp_ktx;
   // Raw weight sums of one pass
   task automatic add_pass_sums(pass_s p);
     if (p.fp16) return;
+    /*verilator unroll_disable*/
     for (int o = 0; o < LANES; o++) begin
       for (int i = 0; i < LANES; i++) begin
         if (!p.in_mask[i]) continue;
@@ -488,6 +497,7 @@ module tb_pnp_ktx;
       fail($sformatf("shadow set full with groups %h written, expected %h", shadow_written, e.groups
            ));
     end
+    /*verilator unroll_disable*/
     for (int grp = 0; grp < GROUPS; grp++) begin
       if (!e.groups[grp]) continue;
       for (int o = 0; o < LANES; o++) begin
@@ -553,6 +563,7 @@ module tb_pnp_ktx;
       if (kset_full && !swapped) begin
         fail("shadow written while full");
       end
+      /*verilator unroll_disable*/
       for (int grp = 0; grp < GROUPS; grp++) begin
         if (wset_all || (int'(wset_group) == grp)) begin
           if (shadow_written[grp]) fail($sformatf("group %0d written twice", grp));
@@ -648,9 +659,10 @@ module tb_pnp_ktx;
     end
   endtask
 
-  // Run one cycle: drive after the falling edge, sample before the rising one
-  task automatic step();
-    @(negedge clk);
+  // Drive after the falling edge and sample one time unit before the rising one. The
+  // cycle is split over processes without delays, because Verilator copies every task
+  // that a delayed process calls into one coroutine, far too large for the C++ compiler.
+  always @(negedge clk) begin
     cycle++;
     rst_n = !hold_reset;
     clear = do_clear;
@@ -659,13 +671,29 @@ module tb_pnp_ktx;
     drive_swap();
     drive_request();
     wsum_ready = ($urandom_range(99) < ready_prob);
-    #(HALF_PERIOD - 1);
+  end
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      #(HALF_PERIOD - 1);
+      ->sample_time;
+    end
+  end
+
+  always @(sample_time) begin
     if (rst_n && !clear) sample_cycle();
     else sample_wbuf();
     if (cycle - last_progress > STALL_LIMIT) begin
       $display("TEST FAILED: no progress for %0d cycles", STALL_LIMIT);
       $finish;
     end
+    ->sampled;
+  end
+
+  // Wait for the end of the next cycle
+  task automatic step();
+    @(sampled);
   endtask
 
   task automatic run_until_drained(int limit);
@@ -775,7 +803,6 @@ module tb_pnp_ktx;
   endtask
 
   initial begin
-    clk = 1'b0;
     forever #(HALF_PERIOD) clk = ~clk;
   end
 
