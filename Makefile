@@ -20,11 +20,18 @@ lint:
 test: cases model-check
 	SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/run_tests.py --out $(BUILD)/test $(if $(FILTER),--filter $(FILTER))
 
-cases:
+# Generate the cases only when the model, a generator or a case file has changed,
+# so that test and coverage can run side by side on the same cases
+CASE_STAMP := $(BUILD)/cases/.generated
+
+cases: $(CASE_STAMP)
+
+$(CASE_STAMP): $(wildcard dv/model/*.py dv/tests/cases/*.json dv/itx/gen_cases.py)
 	@echo "test: generating the model's cases into $(BUILD)/cases"
 	$(PYTHON) dv/model/gen_case.py --out $(BUILD)/cases dv/tests/cases/*.json
 	@echo "test: generating the input transform's FP16 cases into $(BUILD)/itx_cases"
 	$(PYTHON) dv/itx/gen_cases.py --out $(BUILD)/itx_cases
+	touch $@
 
 model-check:
 	@echo "test: reference model self-checks"
@@ -38,7 +45,8 @@ elab:
 MUTANT_UNITS := pnp_cmd,pnp_dma,pnp_spad,pnp_seq,pnp_itx,pnp_ktx,pnp_mac,pnp_acc,pnp_vpu,pnp_fp
 
 mutants:
-	SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --out $(BUILD)/mutants
+	SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --out $(BUILD)/mutants \
+		--jobs 4 --test-jobs 2
 
 clean:
 	rm -rf $(BUILD)

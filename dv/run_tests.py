@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import glob
+import json
 import os
 import shlex
 import subprocess
@@ -61,6 +62,20 @@ def run_case(case, template, outdir, timeout):
     return name, ok, time.time() - start, log
 
 
+def expected_seconds(case, last):
+    """Time of the case in the last run, or a guess from the size of its generated inputs."""
+    if case[0] in last:
+        return last[case[0]]
+    for word in case[5].split():
+        if word.startswith("+case="):
+            folder = os.path.join(ROOT, word[len("+case="):])
+            if os.path.isdir(folder):
+                size = sum(os.path.getsize(os.path.join(path, name))
+                           for path, _, names in os.walk(folder) for name in names)
+                return 10.0 + size / 50000.0
+    return 10.0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--lists", default="dv/**/tests.list")
@@ -81,6 +96,15 @@ def main():
     known = read_known(os.path.join(ROOT, opts.known))
     outdir = os.path.join(ROOT, opts.out)
     os.makedirs(outdir, exist_ok=True)
+    # Start the longest cases first, so that none of them is left running alone at the end
+    times_path = os.path.join(outdir, "times.json")
+    try:
+        last = json.load(open(times_path))
+    except (OSError, ValueError):
+        last = {}
+    if not opts.stop_on_fail:
+        cases.sort(key=lambda c: -expected_seconds(c, last))
+    times = dict(last)
     passed = failed = xfail = xpass = 0
     skipped = 0
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
@@ -89,6 +113,7 @@ def main():
             if future.cancelled():
                 continue
             name, ok, secs, log = future.result()
+            times[name] = secs
             base = name.rsplit(".s", 1)[0]
             if base in known:
                 state = "XPASS" if ok else "XFAIL"
@@ -101,6 +126,8 @@ def main():
             print(f"{state:5} {name} ({secs:.0f} s){'' if ok else '  log: ' + os.path.relpath(log, ROOT)}", flush=True)
             if opts.stop_on_fail and failed and not skipped:
                 skipped = sum(f.cancel() for f in futures)
+    with open(times_path, "w") as handle:
+        json.dump(times, handle, indent=1, sort_keys=True)
     if skipped:
         print(f"stopped after the first failure: {skipped} cases not run")
     print(f"known failing: {xfail} still failing, {xpass} now passing")
