@@ -95,9 +95,9 @@ Verification limits
    * - Two-state reads out of range
      - the simulator's two-state mode wraps a read outside an unpacked array to a valid entry instead of X, so such faults are seen only by the four-state tests (``itx_four_state``).
    * - Coverage counting
-     - hits made while reset is asserted count, and Verilator counts neither continuous assignments as lines nor the case arms of a function called from a continuous assignment (``subs_of`` in the compute sequencer shows three arms as missed although every layer runs them).
-   * - Kernel transform bench not in coverage
-     - Verilator inlines the bench's per-cycle tasks at every call site into one coroutine of 3.2 million lines of C++, which did not compile in 13 minutes, so ``make coverage`` skips that bench (``dv/cov/skipped_benches.list``) and counts the kernel transform's lines from the top-level runs. The bench runs in ``make test`` under the project's simulator.
+     - hits made while reset is asserted count. Verilator counts no continuous assignment as a line, and never counts a branch whose body is a ``return`` inside a function, whatever calls the function, so 12 branch points of ``pnp_itx_fetch``, ``pnp_seq_comp``, ``pnp_vpu_lane`` and ``pnp_vpu_pool`` show as missed although the cases take them. ``pnp_ktx_csa.sv`` line 43 tests a parameter that is true in every instance.
+   * - Tiler wait for the compute queue
+     - no case makes the tiler wait in T_STASK (``pnp_seq_tiler.sv``), because in the streaming order the compute queue never fills. A streaming case in which compute falls behind the loads would reach it.
    * - Accuracy from RTL runs
      - the testbench has no memory dump, so the RTL figure of ``make accuracy`` reads the output bytes of top-level runs that passed the bit-exact check against the model. A run that fails gives no figure and fails the target.
    * - Cases the script cannot target
