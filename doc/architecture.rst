@@ -162,12 +162,13 @@ Scratchpad
 Each of the 16 activation banks grants one access a cycle. Requesters
 present per-lane requests with a word address; the grant is combinational and
 read data arrives a fixed two cycles later. At each bank, lanes that have
-lost 8 cycles in a row win first, then the input transform's lanes, then the
-others; within a class the lane that has waited longest wins, then the lowest
-lane number (input transform, post-processing writes, residual reads, DMA
-writes, DMA reads). A lane other than the input transform therefore waits at
-most 19 cycles in a row. The input transform's own wait has no bound, but it
-only meets the aged lanes of the other requesters.
+lost 8 cycles in a row win first, whichever unit they belong to, then the
+input transform's lanes, then the others. Within a class the lane that has
+waited longest wins, then the lowest lane number (input transform,
+post-processing writes, residual reads, DMA writes, DMA reads). Every lane
+therefore waits at most 35 cycles in a row. The order of every pair of lanes
+is held in registers, and an aged lane's bank is taken from its held request,
+so the input transform's grants depend only on its own requests.
 
 The weight buffer has one bank pair per half. The DMA writes one half while
 the kernel transform reads two consecutive words of the other. The

@@ -31,8 +31,6 @@ Weaknesses
      - the sequencer issues a swap step only after the kernel transform reports a full shadow set, and the set refills only after the swap reaches the array, so passes shorter than about 20 steps leave bubbles. F(2x2) and direct batches of 56 to 64 tiles are unaffected; 16-tile FP16 F(4x4) passes take 64 array cycles against about 33 for their weight set, so they are unaffected too (98.3% busy in ``measure_fp16_56x56_f4``).
    * - Post-processing write lanes
      - the post-processing uses two of its four scratchpad write lanes in INT8, so grant stalls are absorbed less well than they could be.
-   * - Input-transform waits
-     - the input transform wins bank ties and has no wait bound of its own; only the other requesters are bounded (19 cycles).
    * - DMA short rows
      - each row costs the realigner one extra cycle and the burst generator one idle cycle, so boxes of short rows run well below the full read bandwidth. Only the long-box figure is measured, and write bandwidth is not measured.
    * - Descriptors in flight

@@ -25,7 +25,7 @@ module pnp_itx_fetch
   localparam int unsigned PORTS = ITX_PORTS;
   localparam int unsigned SHIFT_W = $clog2(PORTS);
   localparam int unsigned COL_W = 13;
-  localparam int unsigned ROWS_MAX = 6;
+  localparam int unsigned FIRST_ROWS = 4;
   localparam int unsigned FIFO_DEPTH = 2;
   localparam int unsigned BEAT_W = 2;
   localparam int unsigned PACE_W = $clog2(FP_STEP_CYCLES);
@@ -36,15 +36,13 @@ module pnp_itx_fetch
   typedef logic [BEAT_W-1:0] beat_t;
 
   // Step buffer
-  step_t fifo_r[FIFO_DEPTH];
-  logic fifo_wr_ptr_r;
-  logic fifo_rd_ptr_r;
-  logic [1:0] fifo_count_r;
   logic fifo_push;
   logic fifo_pop;
   logic format_ok;
   logic format_r;
   logic pipe_empty;
+  logic fifo_empty;
+  logic fifo_full;
   step_t head;
 
   // Row stage
@@ -63,8 +61,8 @@ module pnp_itx_fetch
   logic [4:0] row_group;
   beat_t row_beats;
   port_mask_t [WIN_BEATS-1:0] row_need;
-  spad_addr_t [WIN_BEATS-1:0][PORTS-1:0] row_addr;
-  spad_addr_t [ROWS_MAX-1:0] row_offset;
+  spad_addr_t [PORTS-1:0] row_addr;
+  spad_addr_t [FIRST_ROWS-1:0] row_offset;
 
   // Previous step of the pass
   logic key_valid_r;
@@ -89,7 +87,6 @@ module pnp_itx_fetch
   port_mask_t req_pend_r;
   spad_addr_t [PORTS-1:0] req_addr_r;
   port_mask_t [WIN_BEATS-1:0] req_fetch_r;
-  spad_addr_t [WIN_BEATS-1:0][PORTS-1:0] req_table_r;
   port_mask_t [WIN_BEATS-1:0] req_reuse_r;
   shift_t req_shift_r;
   logic req_beat_last;
@@ -99,6 +96,9 @@ module pnp_itx_fetch
   logic step_done;
   logic [PACE_W-1:0] pace_r;
   port_mask_t next_fetch;
+  spad_addr_t req_pitch;
+  spad_addr_t [WIN_BEATS-1:1][1:0] beat_step;
+  spad_addr_t [1:0] next_step;
   spad_addr_t [PORTS-1:0] next_addr;
   port_mask_t beat_reuse;
   spad_word_t [PORTS-1:0] arrive_words;
@@ -126,52 +126,41 @@ module pnp_itx_fetch
   port_mask_t arrive_reuse;
   shift_t arrive_shift;
 
-  // Row of the F(4x4) window carried by each half of a beat
-  function automatic int unsigned wino4_row(input int unsigned beat, input logic half);
-    unique case (beat)
-      0: return half ? 2 : 0;
-      1: return half ? 3 : 1;
-      default: return half ? 5 : 4;
-    endcase
-  endfunction
-
   // Accept steps into a two-entry buffer so that ready comes from a register
-  assign o_step_ready = (fifo_count_r != 2'(FIFO_DEPTH));
+  assign o_step_ready = ~fifo_full;
   assign fifo_push = i_step_valid & o_step_ready;
-  assign head = fifo_r[fifo_rd_ptr_r];
+
+  pnp_fifo #(
+      .WIDTH($bits(step_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_step_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_clear),
+      .i_push (fifo_push),
+      .i_data (i_step),
+      .i_pop  (fifo_pop),
+      .o_data (head),
+      .o_empty(fifo_empty),
+      .o_full (fifo_full),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   // Hold a step of the other format until the pipeline is empty, so formats never overtake
   assign pipe_empty = ~row_valid_r & ~req_valid_r & (lat_valid_r == '0) & ~win_valid_r &
       i_down_idle;
   assign format_ok = (head.fp16 == format_r) | pipe_empty;
-  assign fifo_pop = (fifo_count_r != '0) & (~row_valid_r | row_advance) & format_ok;
+  assign fifo_pop = ~fifo_empty & (~row_valid_r | row_advance) & format_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fifo_wr_ptr_r <= 1'b0;
-      fifo_rd_ptr_r <= 1'b0;
-      fifo_count_r <= '0;
       format_r <= 1'b0;
     end else if (i_clear) begin
-      fifo_wr_ptr_r <= 1'b0;
-      fifo_rd_ptr_r <= 1'b0;
-      fifo_count_r <= '0;
       format_r <= 1'b0;
-    end else begin
-      if (fifo_push) begin
-        fifo_wr_ptr_r <= ~fifo_wr_ptr_r;
-      end
-      if (fifo_pop) begin
-        fifo_rd_ptr_r <= ~fifo_rd_ptr_r;
-        format_r <= head.fp16;
-      end
-      fifo_count_r <= fifo_count_r + 2'(fifo_push) - 2'(fifo_pop);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fifo_push) begin
-      fifo_r[fifo_wr_ptr_r] <= i_step;
+    end else if (fifo_pop) begin
+      format_r <= head.fp16;
     end
   end
 
@@ -217,34 +206,36 @@ module pnp_itx_fetch
     end
   end
 
-  // Offsets of the window rows
+  // Offsets of the rows in the first beat
   always_comb begin
     row_offset[0] = '0;
     row_offset[1] = spad_addr_t'(row_step_r.row_pitch);
     row_offset[2] = spad_addr_t'(row_step_r.row_pitch) << 1;
     row_offset[3] = row_offset[2] + row_offset[1];
-    row_offset[4] = spad_addr_t'(row_step_r.row_pitch) << 2;
-    row_offset[5] = row_offset[4] + row_offset[1];
   end
 
   // Map slots to words: F(4x4) rows in pairs {0, 2}, {1, 3}, {4, 5} of 8 slots each,
-  // F(2x2) 4 rows of 4, direct modes one row of 16 (every other word in FP16 stride 2)
+  // F(2x2) 4 rows of 4, direct modes one row of 16 (every other word in FP16 stride 2).
+  // Only the first beat's addresses are built here; the request stage steps them on.
   always_comb begin
-    for (int b = 0; b < WIN_BEATS; b++) begin
-      for (int j = 0; j < PORTS; j++) begin
+    for (int j = 0; j < PORTS; j++) begin
+      for (int b = 0; b < WIN_BEATS; b++) begin
         if (row_wino4) begin
           row_need[b][j] = ~row_step_r.idle & (5'(j % 8) < row_words);
-          row_addr[b][j] = row_base_r + row_offset[wino4_row(b, j>=8)] + spad_addr_t'(row_col) +
-              spad_addr_t'(j % 8);
         end else if (row_wino2) begin
           row_need[b][j] = ~row_step_r.idle & (b == 0) & (5'(j % 4) < row_words);
-          row_addr[b][j] = row_base_r + row_offset[j/4] + spad_addr_t'(row_col) +
-              spad_addr_t'(j % 4);
         end else begin
           row_need[b][j] = ~row_step_r.idle & (b == 0) & (5'(j) < row_words);
-          row_addr[b][j] = row_base_r + spad_addr_t'(row_col) +
-              (row_wide ? spad_addr_t'(2 * j) : spad_addr_t'(j));
         end
+      end
+      if (row_wino4) begin
+        row_addr[j] = row_base_r + row_offset[2*(j/8)] + spad_addr_t'(row_col) +
+            spad_addr_t'(j % 8);
+      end else if (row_wino2) begin
+        row_addr[j] = row_base_r + row_offset[j/4] + spad_addr_t'(row_col) + spad_addr_t'(j % 4);
+      end else begin
+        row_addr[j] = row_base_r + spad_addr_t'(row_col) +
+            (row_wide ? spad_addr_t'(2 * j) : spad_addr_t'(j));
       end
     end
   end
@@ -305,11 +296,22 @@ module pnp_itx_fetch
     end
   end
 
+  // Step each half of the window into the next F(4x4) beat, from rows {0, 2} to {1, 3}
+  // and then to {4, 5}. Stepping instead of keeping every beat's addresses takes 512
+  // registers off the grant's enable, which closes the round trip through the scratchpad
+  // arbiter.
+  assign req_pitch = spad_addr_t'(req_step_r.row_pitch);
+
+  always_comb begin
+    beat_step[1] = {req_pitch, req_pitch};
+    beat_step[2] = {req_pitch << 1, req_pitch + (req_pitch << 1)};
+  end
+
   // Select the words of the current and next beat
   always_comb begin
-    next_fetch = req_fetch_r[1];
-    next_addr = req_table_r[1];
-    beat_reuse = req_reuse_r[0];
+    next_fetch   = req_fetch_r[1];
+    next_step    = beat_step[1];
+    beat_reuse   = req_reuse_r[0];
     arrive_words = window_r[0];
     for (int b = 1; b < WIN_BEATS; b++) begin
       if (req_beat_r == beat_t'(b)) begin
@@ -317,11 +319,18 @@ module pnp_itx_fetch
       end
       if (req_beat_r + beat_t'(1) == beat_t'(b)) begin
         next_fetch = req_fetch_r[b];
-        next_addr  = req_table_r[b];
+        next_step  = beat_step[b];
       end
       if (arrive_beat == beat_t'(b)) begin
         arrive_words = window_r[b];
       end
+    end
+  end
+
+  // Move every port on to the next beat
+  always_comb begin
+    for (int j = 0; j < PORTS; j++) begin
+      next_addr[j] = req_addr_r[j] + next_step[j/(PORTS/2)];
     end
   end
 
@@ -373,8 +382,7 @@ module pnp_itx_fetch
   always_ff @(posedge i_clk) begin
     if (row_advance) begin
       req_step_r  <= row_step_r;
-      req_addr_r  <= row_addr[0];
-      req_table_r <= row_addr;
+      req_addr_r  <= row_addr;
       req_reuse_r <= row_reuse;
       req_shift_r <= shift_t'(row_col_shift);
       for (int b = 0; b < WIN_BEATS; b++) begin
@@ -399,14 +407,14 @@ module pnp_itx_fetch
     end
   end
 
+  // Load the first latency stage every cycle; only a beat that completes is marked
+  // valid, and leaving the grant out of the enable spares its fanout.
   always_ff @(posedge i_clk) begin
-    if (beat_done) begin
-      lat_step_r[0]  <= req_step_r;
-      lat_beat_r[0]  <= req_beat_r;
-      lat_last_r[0]  <= req_beat_last;
-      lat_reuse_r[0] <= beat_reuse;
-      lat_shift_r[0] <= req_shift_r;
-    end
+    lat_step_r[0]  <= req_step_r;
+    lat_beat_r[0]  <= req_beat_r;
+    lat_last_r[0]  <= req_beat_last;
+    lat_reuse_r[0] <= beat_reuse;
+    lat_shift_r[0] <= req_shift_r;
     for (int s = 1; s < SPAD_RD_LAT; s++) begin
       if (lat_valid_r[s-1]) begin
         lat_step_r[s]  <= lat_step_r[s-1];
@@ -489,8 +497,7 @@ module pnp_itx_fetch
   assign o_win_valid = win_valid_r;
   assign o_win_step = win_step_r;
   assign o_window = window_r;
-  assign o_idle = (fifo_count_r == '0) & ~row_valid_r & ~req_valid_r & (lat_valid_r == '0) &
-      ~win_valid_r;
+  assign o_idle = fifo_empty & ~row_valid_r & ~req_valid_r & (lat_valid_r == '0) & ~win_valid_r;
 
 `ifndef SYNTHESIS
   function automatic logic outside_rows(spad_addr_t plane_base, logic [15:0] row_pitch,
@@ -517,13 +524,6 @@ module pnp_itx_fetch
   endproperty
   a_step_held :
   assert property (p_step_held);
-
-  // Bound the step buffer
-  property p_fifo_bounds;
-    @(posedge i_clk) disable iff (!i_rst_n) fifo_count_r <= 2'(FIFO_DEPTH);
-  endproperty
-  a_fifo_bounds :
-  assert property (p_fifo_bounds);
 
   // Take only the modes the window maps, and F(4x4) only in FP16
   property p_supported_step;

@@ -30,7 +30,13 @@ module pnp_itx_lane
       '{0, 2, -1, -2, 1, 0},
       '{0, 4, 0, -5, 0, 1}
   };
-  localparam int BT2[N2][N2] = '{'{1, 0, -1, 0}, '{0, 1, 1, 0}, '{0, -1, 1, 0}, '{0, 1, 0, -1}};
+  // F(2x2) rows padded to six columns, so that one sum serves both tile sizes
+  localparam int BT2[N2][N4] = '{
+      '{1, 0, -1, 0, 0, 0},
+      '{0, 1, 1, 0, 0, 0},
+      '{0, -1, 1, 0, 0, 0},
+      '{0, 1, 0, -1, 0, 0}
+  };
 
   // F(4x4) rows of B^T d held for each round
   localparam int ROUND_ROWS[3][SEL_ROWS] = '{'{0, 1, 2, 3}, '{2, 3, 4, 5}, '{5, 5, 5, 5}};
@@ -49,6 +55,22 @@ module pnp_itx_lane
     return (weight > 0) ? a : terms_neg(a);
   endfunction
 
+  // Sum six values by one row of B^T, with their special terms. Zero weights leave
+  // their value out, so a NaN there does not spread.
+  function automatic fix_v_t row_sum(input fix_v_t [N4-1:0] values, input terms_t [N4-1:0] terms,
+                                     input int weights[N4], output terms_t sum_terms);
+    fix_v_t sum;
+    sum = '0;
+    sum_terms = TERMS_NONE;
+    for (int k = 0; k < N4; k++) begin
+      if (weights[k] != 0) begin
+        sum = sum + fix_v_t'(weights[k]) * values[k];
+        sum_terms = terms_add(sum_terms, terms_weighted(terms[k], weights[k]));
+      end
+    end
+    return sum;
+  endfunction
+
   // Decode stage
   fix_x_t [WIN_BEATS-1:0][ITX_PORTS-1:0] x_r;
   terms_t [WIN_BEATS-1:0][ITX_PORTS-1:0] xt_r;
@@ -57,6 +79,10 @@ module pnp_itx_lane
   logic [1:0] s1_round_r;
 
   // Column stage
+  fix_v_t [N4-1:0][N4-1:0] col4_in;
+  terms_t [N4-1:0][N4-1:0] col4_in_terms;
+  fix_v_t [N2-1:0][N4-1:0] col2_in;
+  terms_t [N2-1:0][N4-1:0] col2_in_terms;
   fix_t_t [N4-1:0][N4-1:0] col4;
   terms_t [N4-1:0][N4-1:0] col4_terms;
   fix_t_t [N2-1:0][N2-1:0] col2;
@@ -70,6 +96,7 @@ module pnp_itx_lane
   logic [1:0] s2_round_r;
 
   // Row stage
+  fix_v_t [SEL_ROWS-1:0][N4-1:0] row_in;
   fix_v_t [SEL_ROWS-1:0][N4-1:0] row4;
   terms_t [SEL_ROWS-1:0][N4-1:0] row4_terms;
   fix_v_t [SEL_ROWS-1:0][N2-1:0] row2;
@@ -100,33 +127,33 @@ module pnp_itx_lane
     s1_round_r <= i_round;
   end
 
-  // Sum the columns of B^T d in both tile sizes
+  // Gather each column of the window, F(2x2) columns padded with zeros
+  always_comb begin
+    for (int c = 0; c < N4; c++) begin
+      for (int k = 0; k < N4; k++) begin
+        col4_in[c][k] = fix_v_t'(x_r[beat_of(k)][port_of(k, c)]);
+        col4_in_terms[c][k] = xt_r[beat_of(k)][port_of(k, c)];
+      end
+    end
+    for (int c = 0; c < N2; c++) begin
+      for (int k = 0; k < N4; k++) begin
+        col2_in[c][k] = (k < N2) ? fix_v_t'(x_r[0][k*N2+c]) : '0;
+        col2_in_terms[c][k] = (k < N2) ? xt_r[0][k*N2+c] : TERMS_NONE;
+      end
+    end
+  end
+
+  // Sum the columns of B^T d in both tile sizes. The sums fit the column width, so
+  // the upper bits of the wider sum are dropped.
   always_comb begin
     for (int i = 0; i < N4; i++) begin
       for (int c = 0; c < N4; c++) begin
-        col4[i][c] = '0;
-        col4_terms[i][c] = TERMS_NONE;
-        for (int k = 0; k < N4; k++) begin
-          if (BT4[i][k] != 0) begin
-            col4[i][c] = col4[i][c] +
-                fix_t_t'(BT4[i][k]) * fix_t_t'(x_r[beat_of(k)][port_of(k, c)]);
-            col4_terms[i][c] = terms_add(
-                col4_terms[i][c], terms_weighted(xt_r[beat_of(k)][port_of(k, c)], BT4[i][k]));
-          end
-        end
+        col4[i][c] = fix_t_t'(row_sum(col4_in[c], col4_in_terms[c], BT4[i], col4_terms[i][c]));
       end
     end
     for (int i = 0; i < N2; i++) begin
       for (int c = 0; c < N2; c++) begin
-        col2[i][c] = '0;
-        col2_terms[i][c] = TERMS_NONE;
-        for (int k = 0; k < N2; k++) begin
-          if (BT2[i][k] != 0) begin
-            col2[i][c] = col2[i][c] + fix_t_t'(BT2[i][k]) * fix_t_t'(x_r[0][k*N2+c]);
-            col2_terms[i][c] =
-                terms_add(col2_terms[i][c], terms_weighted(xt_r[0][k*N2+c], BT2[i][k]));
-          end
-        end
+        col2[i][c] = fix_t_t'(row_sum(col2_in[c], col2_in_terms[c], BT2[i], col2_terms[i][c]));
       end
     end
   end
@@ -170,25 +197,14 @@ module pnp_itx_lane
   // Sum the rows of (B^T d) B
   always_comb begin
     for (int s = 0; s < SEL_ROWS; s++) begin
+      for (int l = 0; l < N4; l++) begin
+        row_in[s][l] = fix_v_t'(t_r[s][l]);
+      end
       for (int j = 0; j < N4; j++) begin
-        row4[s][j] = '0;
-        row4_terms[s][j] = TERMS_NONE;
-        for (int l = 0; l < N4; l++) begin
-          if (BT4[j][l] != 0) begin
-            row4[s][j] = row4[s][j] + fix_v_t'(BT4[j][l]) * fix_v_t'(t_r[s][l]);
-            row4_terms[s][j] = terms_add(row4_terms[s][j], terms_weighted(tt_r[s][l], BT4[j][l]));
-          end
-        end
+        row4[s][j] = row_sum(row_in[s], tt_r[s], BT4[j], row4_terms[s][j]);
       end
       for (int j = 0; j < N2; j++) begin
-        row2[s][j] = '0;
-        row2_terms[s][j] = TERMS_NONE;
-        for (int l = 0; l < N2; l++) begin
-          if (BT2[j][l] != 0) begin
-            row2[s][j] = row2[s][j] + fix_v_t'(BT2[j][l]) * fix_v_t'(t_r[s][l]);
-            row2_terms[s][j] = terms_add(row2_terms[s][j], terms_weighted(tt_r[s][l], BT2[j][l]));
-          end
-        end
+        row2[s][j] = row_sum(row_in[s], tt_r[s], BT2[j], row2_terms[s][j]);
       end
     end
   end

@@ -1,5 +1,6 @@
 rtl/pnp_pkg.sv
 rtl/pnp_itx_pkg.sv
+rtl/pnp_fifo.sv
 rtl/pnp_itx_fetch.sv
 rtl/pnp_itx_window.sv
 rtl/pnp_itx_lane.sv

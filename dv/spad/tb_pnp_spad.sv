@@ -11,8 +11,7 @@ module tb_pnp_spad;
   localparam int unsigned SPAD_WORDS = SPAD_BANKS * SPAD_LINES;
   localparam int unsigned WBUF_WORDS = 2 * WBUF_HALF_WORDS;
   localparam int unsigned PBUF_WORDS = 2 * PBUF_HALF_WORDS;
-  localparam int unsigned AGE_RANK_MAX = 31;
-  localparam int unsigned WAIT_BOUND = SPAD_AGE_MAX + (REQS - ITX_PORTS) - 1;
+  localparam int unsigned WAIT_BOUND = SPAD_AGE_MAX + REQS - 1;
   localparam int unsigned RET_SLOTS = 4;
   localparam int unsigned HALF_PERIOD = 5;
   localparam int unsigned CYCLES = 24000;
@@ -143,7 +142,9 @@ module tb_pnp_spad;
   int spad_grants;
   int spad_writes;
   int aged_wins;
+  int itx_aged_wins;
   int max_wait;
+  int itx_max_wait;
   int wbuf_checks;
   int pbuf_checks;
   int resets_done;
@@ -310,13 +311,11 @@ module tb_pnp_spad;
     return dmr_rdata[l-DMR_BASE];
   endfunction
 
-  // Rank of a lane at its bank: aged others, input transform, others
+  // Rank of a lane at its bank: aged lanes of any requester, input transform, others
   function automatic int rank(int l);
-    int age;
-    age = (lane_age[l] > AGE_RANK_MAX) ? AGE_RANK_MAX : lane_age[l];
-    if (is_itx(l)) return 1000 + age;
-    if (lane_age[l] >= SPAD_AGE_MAX) return 2000 + age;
-    return age;
+    if (lane_age[l] >= SPAD_AGE_MAX) return 2000 + lane_age[l];
+    if (is_itx(l)) return 1000 + lane_age[l];
+    return lane_age[l];
   endfunction
 
   // Check the grants of this cycle against the arbitration rules
@@ -360,7 +359,7 @@ module tb_pnp_spad;
       end
       if (!lane_gnt(l)) begin
         lane_age[l]++;
-        if (!is_itx(l) && (lane_age[l] > WAIT_BOUND)) begin
+        if (lane_age[l] > WAIT_BOUND) begin
           fail($sformatf("lane %0d lost %0d cycles in a row", l, lane_age[l]));
         end
         if (lane_age[l] > STARVE_LIMIT) begin
@@ -369,8 +368,15 @@ module tb_pnp_spad;
         continue;
       end
       spad_grants++;
-      if (!is_itx(l) && (lane_age[l] >= SPAD_AGE_MAX)) begin
-        aged_wins++;
+      if (lane_age[l] >= SPAD_AGE_MAX) begin
+        if (is_itx(l)) begin
+          itx_aged_wins++;
+        end else begin
+          aged_wins++;
+        end
+      end
+      if (is_itx(l) && (lane_age[l] > itx_max_wait)) begin
+        itx_max_wait = lane_age[l];
       end
       if (!is_itx(l) && (lane_age[l] > max_wait)) begin
         max_wait = lane_age[l];
@@ -506,7 +512,9 @@ module tb_pnp_spad;
     spad_grants = 0;
     spad_writes = 0;
     aged_wins = 0;
+    itx_aged_wins = 0;
     max_wait = 0;
+    itx_max_wait = 0;
     wbuf_checks = 0;
     pbuf_checks = 0;
     resets_done = 0;
@@ -586,11 +594,13 @@ module tb_pnp_spad;
     $display(
         "spad test: %0d grants, %0d writes, %0d data checks, %0d weight and %0d parameter checks",
         spad_grants, spad_writes, data_checks, wbuf_checks, pbuf_checks);
+    $display("spad test: %0d wins by aged lanes of other requesters, %0d by the input transform",
+             aged_wins, itx_aged_wins);
     $display(
-        "spad test: %0d wins by aged lanes, longest wait of a lane other than the input transform %0d cycles (bound %0d)",
-        aged_wins, max_wait, WAIT_BOUND);
-    if ((data_checks < 1000) || (aged_wins < 10) || (wbuf_checks < 1000) || (pbuf_checks < 1000)
-        || (resets_done != 1)) begin
+        "spad test: longest wait %0d cycles for the input transform, %0d for the others (bound %0d)",
+        itx_max_wait, max_wait, WAIT_BOUND);
+    if ((data_checks < 1000) || (aged_wins < 10) || (itx_aged_wins < 10) || (wbuf_checks < 1000)
+        || (pbuf_checks < 1000) || (resets_done != 1)) begin
       fail("too little traffic was checked");
     end
     if (errors == 0) begin
