@@ -570,14 +570,22 @@ module pnp_itx_fetch
     a_granted_once :
     assert property (p_granted_once);
 
-    // Expect read data once per grant at the fixed latency
-    property p_read_latency;
-      @(posedge i_clk) disable iff (!i_rst_n || i_clear) i_sp_rvalid[j] == $past(
+    // Expect read data once per grant at the fixed latency. The two directions
+    // are checked apart, so a grant from before reset is never looked back at.
+    property p_read_after_grant;
+      @(posedge i_clk) disable iff (!i_rst_n || i_clear) o_sp_valid[j] && i_sp_gnt[j]
+          |-> ##SPAD_RD_LAT i_sp_rvalid[j];
+    endproperty
+    a_read_after_grant :
+    assert property (p_read_after_grant);
+
+    property p_read_only_after_grant;
+      @(posedge i_clk) disable iff (!i_rst_n || i_clear) i_sp_rvalid[j] |-> $past(
           o_sp_valid[j] && i_sp_gnt[j], SPAD_RD_LAT
       );
     endproperty
-    a_read_latency :
-    assert property (p_read_latency);
+    a_read_only_after_grant :
+    assert property (p_read_only_after_grant);
 
     // Keep reads inside the rows of the step's plane
     property p_inside_rows;
