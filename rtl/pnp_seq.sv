@@ -157,7 +157,9 @@ module pnp_seq
   logic cross_hit;
   tag_t cross_tag;
 
-  assign cross_tag = layer_rd_r + TAG_W'(cross_idx_r);
+  // Scan the table by entry number. A scan from its head would skip a layer
+  // whenever the head moves because a layer completes during the scan.
+  assign cross_tag = TAG_W'(cross_idx_r);
   always_comb begin
     cross_hit = 1'b0;
     for (int a = 0; a < SPANS; a++) begin
@@ -381,6 +383,36 @@ module pnp_seq
       (!cq_head.acc_first && comp_open && (cq_head.serial == comp_open_serial)));
   assign cq_pop = task_grant && comp_ready && rq_ready;
 
+  // Register finished jobs at the port. Their slots are released a cycle later,
+  // which only holds the next user of a slot one cycle longer.
+  logic done_valid_r;
+  logic done_out_last_r;
+  logic done_out_half_r;
+  logic done_res_last_r;
+  logic done_res_half_r;
+  logic done_par_last_r;
+  logic done_par_half_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      done_valid_r <= 1'b0;
+      done_out_last_r <= 1'b0;
+      done_out_half_r <= 1'b0;
+      done_res_last_r <= 1'b0;
+      done_res_half_r <= 1'b0;
+      done_par_last_r <= 1'b0;
+      done_par_half_r <= 1'b0;
+    end else begin
+      done_valid_r <= i_job_done_valid;
+      done_out_last_r <= i_job_done.out_last;
+      done_out_half_r <= i_job_done.out_half;
+      done_res_last_r <= i_job_done.res_last;
+      done_res_half_r <= i_job_done.res_half;
+      done_par_last_r <= i_job_done.par_last;
+      done_par_half_r <= i_job_done.par_half;
+    end
+  end
+
   pnp_seq_sb u_sb (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -417,13 +449,13 @@ module pnp_seq
       .i_retire_in_half(rq_head.in_half),
       .i_retire_wgt_last(rq_head.wgt_last),
       .i_retire_wgt_half(rq_head.wgt_half),
-      .i_job_valid(i_job_done_valid),
-      .i_job_out_last(i_job_done.out_last),
-      .i_job_out_half(i_job_done.out_half),
-      .i_job_res_last(i_job_done.res_last),
-      .i_job_res_half(i_job_done.res_half),
-      .i_job_par_last(i_job_done.par_last),
-      .i_job_par_half(i_job_done.par_half),
+      .i_job_valid(done_valid_r),
+      .i_job_out_last(done_out_last_r),
+      .i_job_out_half(done_out_half_r),
+      .i_job_res_last(done_res_last_r),
+      .i_job_res_half(done_res_half_r),
+      .i_job_par_last(done_par_last_r),
+      .i_job_par_half(done_par_half_r),
       .o_slot_state(slot_state)
   );
 
@@ -560,8 +592,7 @@ module pnp_seq
       loads_out_r <= loads_out_r + PENDING_W'(lq_pop) - PENDING_W'(i_load_done_valid);
       reads_out_r <= reads_out_r + PENDING_W'(sq_pop) - PENDING_W'(i_store_read_done_valid);
       stores_out_r <= stores_out_r + PENDING_W'(sq_pop) - PENDING_W'(i_store_done_valid);
-      jobs_out_r <= jobs_out_r + PENDING_W'(o_job_valid && i_job_ready) -
-          PENDING_W'(i_job_done_valid);
+      jobs_out_r <= jobs_out_r + PENDING_W'(o_job_valid && i_job_ready) - PENDING_W'(done_valid_r);
     end
   end
 
@@ -591,6 +622,26 @@ module pnp_seq
                        (slot_hi_r[a] < slot_lo_r[b]) || (slot_hi_r[b] < slot_lo_r[a]));
     end
   end
+
+`ifndef SYNTHESIS
+  // A layer starts beside older layers only when it overlaps none of them
+  logic start_overlap;
+
+  always_comb begin
+    start_overlap = 1'b0;
+    for (int n = 0; n < LAYERS; n++) begin
+      for (int a = 0; a < SPANS; a++) begin
+        for (int b = 0; b < SPANS; b++) begin
+          start_overlap |= layer_r[n].valid &&
+              span_overlap(check_cfg.spans[a], layer_r[n].spans[b]);
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   tiler_start |-> !start_overlap || (layer_count_r == 0));
+`endif
 
   // Queue handshakes towards the DMA
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear || i_abort || i_drop_valid)

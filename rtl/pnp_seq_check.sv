@@ -187,6 +187,8 @@ module pnp_seq_check
         CK_IDLE: begin
           if (i_valid) begin
             desc_r <= i_desc;
+            // Depthwise layers ignore STREAM and run in the resident order
+            desc_r.stream <= i_desc.stream && (i_desc.mode != MODE_DW);
             idx_r <= i_desc_idx;
             k3_r <= i_desc.mode inside {MODE_DIRECT, MODE_WINO2, MODE_WINO4, MODE_DW};
             direct_r <= i_desc.mode inside {MODE_DIRECT, MODE_DW, MODE_CONV1, MODE_MATMUL};

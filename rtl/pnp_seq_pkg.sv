@@ -16,6 +16,9 @@ package pnp_seq_pkg;
   localparam int unsigned CNT_W = 7;
   localparam int unsigned SERIAL_W = 8;
 
+  // Parameter buffer words of one output block's records
+  localparam int unsigned PAR_WORDS = LANES * 16 / (PBUF_WW / 8);
+
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [TILE_W-1:0] tile_t;
   typedef logic [BLK_W-1:0] blk_t;
@@ -71,6 +74,27 @@ package pnp_seq_pkg;
     logic [31:0] chunk_in_stride;
     spans_t spans;
   } layer_cfg_t;
+
+  // Tiler loop nest states
+  typedef enum logic [4:0] {
+    T_IDLE,
+    T_STRIP,
+    T_GROUP,
+    T_LSTART,
+    T_LGROUP,
+    T_WGT,
+    T_PAR,
+    T_BAND,
+    T_IN,
+    T_RES,
+    T_BATCH,
+    T_TASK,
+    T_SPAR,
+    T_SWGT,
+    T_SIN,
+    T_STASK,
+    T_STORE
+  } tiler_state_e;
 
   // Compute task: one batch, one output block, one chunk of input blocks
   typedef struct packed {

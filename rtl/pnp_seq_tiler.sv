@@ -28,27 +28,6 @@ module pnp_seq_tiler
 
   localparam int unsigned SEG_POOL = 32;
   localparam int unsigned SEG_WINO4 = 16;
-  localparam int unsigned PAR_WORDS = LANES * 16 / (PBUF_WW / 8);
-
-  typedef enum logic [4:0] {
-    T_IDLE,
-    T_STRIP,
-    T_GROUP,
-    T_LSTART,
-    T_LGROUP,
-    T_WGT,
-    T_PAR,
-    T_BAND,
-    T_IN,
-    T_RES,
-    T_BATCH,
-    T_TASK,
-    T_SPAR,
-    T_SWGT,
-    T_SIN,
-    T_STASK,
-    T_STORE
-  } tiler_state_e;
 
   tiler_state_e state_r;
   // Only some fields of the layer and descriptor records are used here
@@ -122,10 +101,6 @@ module pnp_seq_tiler
   addr_t chunk_wgt_addr_r;
   addr_t chunk_in_addr_r;
 
-  logic [2:0] tw_log;
-  logic [1:0] th_log;
-  logic k3;
-  logic [DIM_W-1:0] k_size;
   logic is_dw;
   logic stop_now;
   logic strip_next;
@@ -143,36 +118,11 @@ module pnp_seq_tiler
   logic last_ob_layer;
   logic last_chunk;
   blk_t nob_next;
-  tile_t band_row0;
-  tile_t bt_row0;
-  logic [DIM_W-1:0] store_rows_full;
-  tile_t store_row0;
-  tile_t store_h;
-  tile_t store_w;
-  logic [DIM_W-1:0] store_rows;
-  logic ld_new_group;
   logic ld_group_start;
   logic ld_more;
-  tile_t ld_tr0;
-  tile_t ld_ntr;
-  tile_t ld_row0;
-  logic ld_half;
-  logic ld_grp_half;
-  blk_t ld_ob0;
   blk_t ld_nob;
-  addr_t ld_wgt_addr;
-  addr_t ld_par_addr;
-  addr_t ld_in_addr;
-  addr_t ld_res_addr;
-  logic ld_new_strip;
-  tile_t ld_strip_tc0;
-  tile_t ld_strip_ntc;
 
   assign is_dw = (cfg_r.mode == MODE_DW);
-  assign k3 = cfg_r.mode inside {MODE_DIRECT, MODE_WINO2, MODE_WINO4, MODE_DW};
-  assign k_size = k3 ? DIM_W'(3) : DIM_W'(1);
-  assign tw_log = (cfg_r.mode == MODE_WINO2) ? 3'd1 : ((cfg_r.mode == MODE_WINO4) ? 3'd2 : 3'd4);
-  assign th_log = (cfg_r.mode == MODE_WINO2) ? 2'd1 : ((cfg_r.mode == MODE_WINO4) ? 2'd2 : 2'd0);
 
   // Group, block and chunk limits
   assign nob_next = ((cfg_r.ob - ob0_r) < BLK_W'(cfg_r.blocks)) ? (cfg_r.ob - ob0_r) :
@@ -224,45 +174,6 @@ module pnp_seq_tiler
       ncols_next = CNT_W'(strip_ntc);
     end
   end
-
-  // Output rows of the band and of the batch
-  assign band_row0 = band_tr0_r << th_log;
-  assign bt_row0 = band_row0 + (bt_tr_r << th_log);
-  assign store_row0 = cfg_r.pooled ? band_row0 >> 1 : band_row0;
-  assign store_h = cfg_r.pooled ? cfg_r.out_h >> 1 : cfg_r.out_h;
-  assign store_w = cfg_r.pooled ? cfg_r.out_w >> 1 : cfg_r.out_w;
-  assign store_rows_full = cfg_r.pooled ? (DIM_W'(band_ntr_r) << th_log) >> 1 :
-      DIM_W'(band_ntr_r << th_log);
-  assign store_rows = (DIM_W'(store_h - store_row0) < store_rows_full) ?
-      DIM_W'(store_h - store_row0) : store_rows_full;
-
-  // Load one band ahead of the tasks, so that a band's input arrives while the
-  // band before it computes. The load of band b + 1 is emitted after the tasks of
-  // band b - 1, the last users of its slot, which keeps the queues free of deadlock.
-  assign ld_new_group = ld_next_r && last_band;
-  assign ld_new_strip = ld_new_group && last_group;
-  assign ld_group_start = ld_next_r ? last_band : band_first_r;
-  assign ld_more = !ld_next_r || !(last_band && last_group && last_strip);
-  assign ld_strip_tc0 = ld_new_strip ? next_tc0 : strip_tc0;
-  assign ld_strip_ntc = ld_new_strip ? next_ntc : strip_ntc;
-  assign ld_tr0 = (ld_next_r && !last_band) ? band_tr0_r + band_ntr_r :
-      (ld_next_r ? '0 : band_tr0_r);
-  assign ld_ntr = !ld_next_r ? band_ntr_r : (((cfg_r.tr - ld_tr0) < TILE_W'(cfg_r.band_rows)) ?
-      (cfg_r.tr - ld_tr0) : TILE_W'(cfg_r.band_rows));
-  assign ld_row0 = ld_tr0 << th_log;
-  assign ld_half = band_half_r ^ ld_next_r;
-  assign ld_grp_half = grp_half_r ^ ld_new_group;
-  assign ld_ob0 = ld_new_strip ? '0 : (ld_new_group ? ob0_r + nob_r : ob0_r);
-  assign ld_nob = !ld_new_group ? nob_r : (((cfg_r.ob - ld_ob0) < BLK_W'(cfg_r.blocks)) ?
-      (cfg_r.ob - ld_ob0) : BLK_W'(cfg_r.blocks));
-  assign ld_wgt_addr = ld_new_strip ? desc_r.wgt_addr :
-      grp_wgt_addr_r + (ld_new_group ? addr_t'(cfg_r.group_wgt_bytes) : '0);
-  assign ld_par_addr = ld_new_strip ? desc_r.par_addr :
-      grp_par_addr_r + (ld_new_group ? addr_t'(cfg_r.blocks) * addr_t'(LANES * 16) : '0);
-  assign ld_in_addr = ld_new_strip ? desc_r.in_addr :
-      grp_in_addr_r + (ld_new_group ? addr_t'(cfg_r.group_in_stride) : '0);
-  assign ld_res_addr = ld_new_strip ? desc_r.res_addr :
-      grp_res_addr_r + (ld_new_group ? addr_t'(cfg_r.group_res_stride) : '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -560,189 +471,78 @@ module pnp_seq_tiler
 
   assign o_busy = (state_r != T_IDLE);
 
-  // Load and store payloads
-  dma_task_t load;
-  dma_task_t store;
-  logic [DIM_W-1:0] batch_in_rows;
-  logic [DIM_W-1:0] band_in_rows;
+  // Load, store and task payloads
+  pnp_seq_payload u_payload (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_state(state_r),
+      .i_cfg(cfg_r),
+      .i_desc(desc_r),
+      .i_tag(tag_r),
+      .i_serial(serial_r),
+      .i_last_strip(last_strip),
+      .i_last_group(last_group),
+      .i_last_band(last_band),
+      .i_last_chunk(last_chunk),
+      .i_last_ob_group(last_ob_group),
+      .i_last_ob_layer(last_ob_layer),
+      .i_strip_tc0(strip_tc0),
+      .i_strip_ntc(strip_ntc),
+      .i_next_tc0(next_tc0),
+      .i_next_ntc(next_ntc),
+      .i_in_x0(in_x0),
+      .i_in_cols(in_cols),
+      .i_next_in_x0(next_in_x0),
+      .i_next_in_cols(next_in_cols),
+      .i_store_col0(store_col0),
+      .i_store_cols(store_cols),
+      .i_ob0(ob0_r),
+      .i_nob(nob_r),
+      .i_grp_words(grp_words_r),
+      .i_grp_half(grp_half_r),
+      .i_grp_wgt_addr(grp_wgt_addr_r),
+      .i_grp_par_addr(grp_par_addr_r),
+      .i_grp_in_addr(grp_in_addr_r),
+      .i_grp_res_addr(grp_res_addr_r),
+      .i_grp_out_addr(grp_out_addr_r),
+      .i_band_tr0(band_tr0_r),
+      .i_band_ntr(band_ntr_r),
+      .i_band_half(band_half_r),
+      .i_band_first(band_first_r),
+      .i_bt_tr(bt_tr_r),
+      .i_bt_tc(bt_tc_r),
+      .i_bt_nrows(bt_nrows_r),
+      .i_bt_ncols(bt_ncols_r),
+      .i_bt_tiles(bt_tiles_r),
+      .i_bt_first(bt_first_r),
+      .i_bt_last(bt_last_r),
+      .i_ob(ob_r),
+      .i_ob_off(ob_off_r),
+      .i_wgt_word(wgt_word_r),
+      .i_par_word(par_word_r),
+      .i_dw_plane(dw_plane_r),
+      .i_par_half(par_half_r),
+      .i_ld_next(ld_next_r),
+      .i_ld_nob_held(ld_nob_r),
+      .i_ib0(ib0_r),
+      .i_nib(nib_r),
+      .i_chunk_half(chunk_half_r),
+      .i_chunk_first(chunk_first_r),
+      .i_chunk_wgt_addr(chunk_wgt_addr_r),
+      .i_chunk_in_addr(chunk_in_addr_r),
+      .o_ld_nob(ld_nob),
+      .o_ld_more(ld_more),
+      .o_ld_group_start(ld_group_start),
+      .o_load(o_load),
+      .o_store(o_store),
+      .o_task(o_task)
+  );
 
-  assign band_in_rows  = ((DIM_W'(ld_ntr << th_log) - DIM_W'(1)) << cfg_r.stride2) + k_size;
-  assign batch_in_rows = ((DIM_W'(bt_nrows_r) << th_log) - DIM_W'(1) << cfg_r.stride2) + k_size;
-
-  always_comb begin
-    load = '0;
-    load.desc_idx = cfg_r.desc_idx;
-    load.fp16 = cfg_r.fp16;
-    load.lane_mask = '1;
-    unique case (state_r)
-      T_WGT, T_SWGT: begin
-        load.kind = TASK_LOAD_WGT;
-        load.slot = ((state_r == T_WGT) ? ld_grp_half : chunk_half_r) ? SLOT_WGT1 : SLOT_WGT0;
-        load.ext_addr = (state_r == T_WGT) ? ld_wgt_addr : chunk_wgt_addr_r;
-        load.lin_words = (state_r == T_WGT) ? grp_words_r : 14'(nib_r * BLK_W'(cfg_r.pair_words));
-        load.lin_dst = {((state_r == T_WGT) ? ld_grp_half : chunk_half_r), (WBUF_AW - 1)'(0)};
-      end
-      T_PAR, T_SPAR: begin
-        load.kind = TASK_LOAD_PAR;
-        load.slot = ((state_r == T_PAR) ? ld_grp_half : par_half_r) ? SLOT_PAR1 : SLOT_PAR0;
-        load.ext_addr = (state_r == T_PAR) ? ld_par_addr : desc_r.par_addr + (addr_t'(ob_r) << 7);
-        load.lin_words = (state_r == T_PAR) ? 14'(ld_nob_r * BLK_W'(PAR_WORDS)) : 14'(PAR_WORDS);
-        load.lin_dst = WBUF_AW'({((state_r == T_PAR) ? ld_grp_half : par_half_r), 7'd0});
-      end
-      T_RES: begin
-        load.kind = TASK_LOAD_ACT;
-        load.slot = ld_half ? SLOT_RES1 : SLOT_RES0;
-        load.ext_addr = cfg_r.stream ? desc_r.res_addr : ld_res_addr;
-        load.ext_row_pitch = desc_r.res_row_pitch;
-        load.ext_plane_pitch = desc_r.res_plane_pitch;
-        load.x0 = (DIM_W + 1)'(ld_strip_tc0 << tw_log);
-        load.y0 = (DIM_W + 1)'(ld_row0);
-        load.img_w = DIM_W'(cfg_r.out_w);
-        load.img_h = DIM_W'(cfg_r.out_h);
-        load.cols = DIM_W'(ld_strip_ntc) << tw_log;
-        load.rows = DIM_W'(ld_ntr << th_log);
-        load.planes = 11'(cfg_r.stream ? cfg_r.ob : ld_nob_r);
-        load.pad_value = {2{desc_r.post.zp_res}};
-        load.sp.base = desc_r.res_base[ld_half];
-        load.sp.row_pitch = desc_r.res_rp;
-        load.sp.plane_pitch = desc_r.res_pp;
-      end
-      default: begin
-        load.kind = TASK_LOAD_ACT;
-        load.spad_ext = cfg_r.src_spad;
-        load.ext_row_pitch = desc_r.in_row_pitch;
-        load.ext_plane_pitch = desc_r.in_plane_pitch;
-        load.x0 = ld_new_strip ? next_in_x0 : in_x0;
-        load.img_w = desc_r.in_w;
-        load.img_h = desc_r.in_h;
-        load.cols = ld_new_strip ? next_in_cols : in_cols;
-        load.pad_value = cfg_r.fp16 ? '0 : {2{desc_r.post.zp_in}};
-        load.sp.row_pitch = desc_r.in_rp;
-        load.sp.plane_pitch = desc_r.in_pp;
-        if (state_r == T_SIN) begin
-          load.slot = chunk_half_r ? SLOT_IN1 : SLOT_IN0;
-          load.ext_addr = chunk_in_addr_r;
-          load.y0 = ((DIM_W + 1)'(bt_row0) << cfg_r.stride2) - (cfg_r.pad ? 1 : 0);
-          load.rows = batch_in_rows;
-          load.planes = 11'(nib_r);
-          load.sp.base = desc_r.in_base[chunk_half_r];
-        end else begin
-          load.slot = ld_half ? SLOT_IN1 : SLOT_IN0;
-          load.ext_addr = is_dw ? ld_in_addr : desc_r.in_addr;
-          load.y0 = ((DIM_W + 1)'(ld_row0) << cfg_r.stride2) - (cfg_r.pad ? 1 : 0);
-          load.rows = band_in_rows;
-          load.planes = 11'(is_dw ? ld_nob_r : cfg_r.ib);
-          load.sp.base = desc_r.in_base[ld_half];
-        end
-      end
-    endcase
-  end
-
-  always_comb begin
-    store = '0;
-    store.kind = TASK_STORE;
-    store.desc_idx = cfg_r.desc_idx;
-    store.slot = band_half_r ? SLOT_OUT1 : SLOT_OUT0;
-    store.fp16 = cfg_r.fp16;
-    store.spad_ext = cfg_r.dst_spad;
-    store.desc_last = last_band && (cfg_r.stream || last_group) && last_strip;
-    store.ext_addr = cfg_r.stream ? desc_r.out_addr : grp_out_addr_r;
-    store.ext_row_pitch = desc_r.out_row_pitch;
-    store.ext_plane_pitch = desc_r.out_plane_pitch;
-    store.x0 = (DIM_W + 1)'(store_col0);
-    store.y0 = (DIM_W + 1)'(store_row0);
-    store.img_w = DIM_W'(store_w);
-    store.img_h = DIM_W'(store_h);
-    store.cols = DIM_W'(store_cols);
-    store.rows = store_rows;
-    store.planes = 11'(cfg_r.stream ? cfg_r.ob : nob_r);
-    store.lane_mask = '1;
-    store.sp.base = desc_r.out_base[band_half_r];
-    store.sp.row_pitch = desc_r.out_rp;
-    store.sp.plane_pitch = desc_r.out_pp;
-  end
-
-  assign o_load_valid = state_r inside {T_WGT, T_PAR, T_IN, T_RES, T_SPAR, T_SWGT, T_SIN};
-  assign o_load.work = load;
-  assign o_load.tag = tag_r;
-  assign o_load.serial = serial_r;
-  assign o_load.cont = (state_r inside {T_SWGT, T_SIN}) && !chunk_first_r;
-
+  assign o_load_valid  = state_r inside {T_WGT, T_PAR, T_IN, T_RES, T_SPAR, T_SWGT, T_SIN};
   assign o_store_valid = (state_r == T_STORE);
-  assign o_store.work = store;
-  assign o_store.tag = tag_r;
-  assign o_store.serial = serial_r;
-  assign o_store.cont = 1'b0;
+  assign o_task_valid  = state_r inside {T_TASK, T_STASK};
 
-  // Compute task payload
-  ctask_t task_out;
-
-  always_comb begin
-    task_out = '0;
-    task_out.tag = tag_r;
-    task_out.desc_idx = cfg_r.desc_idx;
-    task_out.serial = serial_r;
-    task_out.tr0 = bt_tr_r;
-    task_out.tc0 = bt_tc_r;
-    task_out.tile_cols = 11'(strip_ntc);
-    task_out.ncols = bt_ncols_r;
-    task_out.nrows = bt_nrows_r;
-    task_out.tiles = bt_tiles_r;
-    task_out.ob = ob_r;
-    task_out.res_half = band_half_r;
-    task_out.out_half = band_half_r;
-    if (state_r == T_STASK) begin
-      task_out.in_row0 = '0;
-      task_out.in_plane = desc_r.in_base[chunk_half_r];
-      task_out.ib0 = ib0_r;
-      task_out.nib = nib_r;
-      task_out.wgt_word = '0;
-      task_out.out_plane = 11'(ob_r);
-      task_out.par_word = '0;
-      task_out.in_half = chunk_half_r;
-      task_out.wgt_half = chunk_half_r;
-      task_out.par_half = par_half_r;
-      task_out.in_first = 1'b1;
-      task_out.in_last = 1'b1;
-      task_out.wgt_first = 1'b1;
-      task_out.wgt_last = 1'b1;
-      task_out.res_first = cfg_r.res_en && bt_first_r && (ob_r == 0) && chunk_first_r;
-      task_out.par_first = chunk_first_r;
-      task_out.out_first = bt_first_r && (ob_r == 0) && chunk_first_r;
-      task_out.acc_first = chunk_first_r;
-      task_out.acc_last = last_chunk;
-      task_out.res_last = cfg_r.res_en && bt_last_r && last_ob_layer;
-      task_out.par_last = 1'b1;
-      task_out.out_last = bt_last_r && last_ob_layer;
-    end else begin
-      task_out.in_row0 = 11'((bt_tr_r << th_log) << cfg_r.stride2);
-      task_out.in_plane = is_dw ? dw_plane_r : desc_r.in_base[band_half_r];
-      task_out.ib0 = is_dw ? ob_r : '0;
-      task_out.nib = is_dw ? BLK_W'(1) : cfg_r.ib;
-      task_out.wgt_word = wgt_word_r;
-      task_out.out_plane = 11'(ob_off_r);
-      task_out.par_word = par_word_r;
-      task_out.in_half = band_half_r;
-      task_out.wgt_half = grp_half_r;
-      task_out.par_half = grp_half_r;
-      task_out.in_first = bt_first_r && (ob_off_r == 0);
-      task_out.in_last = bt_last_r && last_ob_group;
-      task_out.wgt_first = band_first_r && bt_first_r && (ob_off_r == 0);
-      task_out.wgt_last = last_band && bt_last_r && last_ob_group;
-      task_out.res_first = cfg_r.res_en && bt_first_r && (ob_off_r == 0);
-      task_out.par_first = band_first_r && bt_first_r && (ob_off_r == 0);
-      task_out.out_first = bt_first_r && (ob_off_r == 0);
-      task_out.acc_first = 1'b1;
-      task_out.acc_last = 1'b1;
-      task_out.res_last = cfg_r.res_en && bt_last_r && last_ob_group;
-      task_out.par_last = last_band && bt_last_r && last_ob_group;
-      task_out.out_last = bt_last_r && last_ob_group;
-    end
-  end
-
-  assign o_task_valid = state_r inside {T_TASK, T_STASK};
-  assign o_task = task_out;
-
+`ifndef SYNTHESIS
   // Queue handshakes
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear || i_stop)
                    o_load_valid && !i_load_ready |=> o_load_valid && $stable(
@@ -757,5 +557,6 @@ module pnp_seq_tiler
       o_task
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_task_valid |-> o_task.tiles != 0);
+`endif
 
 endmodule

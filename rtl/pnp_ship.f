@@ -34,6 +34,7 @@ rtl/pnp_seq_comp.sv
 rtl/pnp_seq_sb.sv
 rtl/pnp_seq_mul.sv
 rtl/pnp_seq_strip.sv
+rtl/pnp_seq_payload.sv
 rtl/pnp_seq_tiler.sv
 rtl/pnp_seq.sv
 rtl/pnp_itx_fetch.sv

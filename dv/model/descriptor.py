@@ -266,10 +266,15 @@ class Descriptor:
     def bands(self):
         return ceil_div(self.tr, max(self.band_rows, 1))
 
+    @property
+    def streams(self):
+        """Depthwise layers ignore STREAM and run in the resident order."""
+        return bool(self.stream) and self.mode != spec.MODE_DEPTHWISE
+
     # Scratchpad regions as name -> (base, row pitch, plane pitch, planes, rows, words per row)
     def regions(self):
         tw, th = self.tile
-        if self.stream:
+        if self.streams:
             in_planes = min(self.blocks, self.ib)
             out_planes = self.ob
         else:
@@ -321,10 +326,8 @@ class Descriptor:
 
     def group_sizes(self):
         """Largest weight group or chunk: (weight bytes, parameter records)."""
-        if self.stream:
+        if self.streams:
             blocks = min(self.blocks, self.ib)
-            if self.mode == spec.MODE_DEPTHWISE:
-                blocks = 1
             return blocks * self.pair_bytes, spec.LANES
         blocks = min(self.blocks, self.ob)
         pairs = blocks if self.mode == spec.MODE_DEPTHWISE else blocks * self.ib
@@ -352,7 +355,7 @@ class Descriptor:
             return spec.CHECK_CHANNELS
         if self.band_rows == 0 or (self.pooled and self.row_tile_mode and self.band_rows % 2):
             return spec.CHECK_BAND
-        if self.blocks == 0 or (not self.stream and self.blocks > spec.MAX_BLOCKS_RESIDENT):
+        if self.blocks == 0 or (not self.streams and self.blocks > spec.MAX_BLOCKS_RESIDENT):
             return spec.CHECK_BLOCKS
         regions = self.regions()
         extents = {name: self.region_extent(region) for name, region in regions.items()}

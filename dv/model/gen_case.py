@@ -592,7 +592,7 @@ class Case:
         pair = desc.pair_bytes
         if item["blocks"] is not None:
             desc.blocks = int(item["blocks"])
-        elif desc.stream:
+        elif desc.streams:
             desc.blocks = max(1, min(desc.ib, spec.WGT_HALF_BYTES // pair, 255))
         elif desc.mode == spec.MODE_DEPTHWISE:
             desc.blocks = max(1, min(desc.ob, 32, spec.WGT_HALF_BYTES // pair))
@@ -673,8 +673,8 @@ class Case:
                 passes = 3 if desc.mode == spec.MODE_F4 else passes
                 steps = 4 * max(tiles, 16 * ceil_div(tiles, 16)) * pairs * passes
             pixel = desc.pixel_bytes
-            moved = desc.ib * desc.in_h * desc.in_w * pixel * (desc.ob if desc.stream else 1)
-            moved += pairs * desc.pair_bytes * (desc.bands if desc.stream else 1) * desc.strips
+            moved = desc.ib * desc.in_h * desc.in_w * pixel * (desc.ob if desc.streams else 1)
+            moved += pairs * desc.pair_bytes * (desc.bands if desc.streams else 1) * desc.strips
             moved += desc.ob * desc.out_h * desc.out_w * pixel * (2 if desc.res else 1)
             drain = tiles * desc.ob * 8 * (4 if desc.fmt == spec.FMT_FP16 else 1)
             beats = moved / 32.0 / (1.0 - ready / 100.0)

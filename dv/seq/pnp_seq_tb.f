@@ -4,6 +4,7 @@ rtl/pnp_seq_mul.sv
 rtl/pnp_fifo.sv
 rtl/pnp_seq_check.sv
 rtl/pnp_seq_strip.sv
+rtl/pnp_seq_payload.sv
 rtl/pnp_seq_tiler.sv
 rtl/pnp_seq_comp.sv
 rtl/pnp_seq_sb.sv

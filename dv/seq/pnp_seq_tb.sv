@@ -236,6 +236,11 @@ module pnp_seq_tb;
     return g;
   endfunction
 
+  // Depthwise layers run in the resident order whatever STREAM says
+  function automatic int runs_stream(input shape_t sh);
+    return (sh.stream != 0 && sh.mode != MODE_DW) ? 1 : 0;
+  endfunction
+
   function automatic int words_of(input int px, input int fp16);
     return fp16 ? px : (px + 1) / 2;
   endfunction
@@ -288,9 +293,9 @@ module pnp_seq_tb;
     d.res_plane_pitch = PLANE_BYTES;
     d.wgt_addr = WGT_ADDR;
     d.par_addr = PAR_ADDR;
-    in_planes = sh.stream ? ((sh.blocks < g.ib) ? sh.blocks : g.ib) :
-        (sh.mode == MODE_DW ? sh.blocks : g.ib);
-    ro_planes = sh.stream ? g.ob : sh.blocks;
+    in_planes = runs_stream(sh) ?
+        ((sh.blocks < g.ib) ? sh.blocks : g.ib) : (sh.mode == MODE_DW ? sh.blocks : g.ib);
+    ro_planes = runs_stream(sh) ? g.ob : sh.blocks;
     at = start;
     rp = words_of(g.band_in_cols, sh.fp16);
     pp = rp * g.band_in_rows;
@@ -451,7 +456,7 @@ module pnp_seq_tb;
     dw = (sh.mode == MODE_DW);
     ibp = dw ? 1 : g.ib;
     // Depthwise layers with STREAM set run one chunk per output block (known issue)
-    stream = sh.stream;
+    stream = runs_stream(sh);
     for (tc0 = 0; tc0 < g.tc_run; tc0 += g.stc) begin
       int last_strip, st_x0, st_cols, w, h;
       sc = min2(g.stc, g.tc - tc0);
@@ -583,6 +588,7 @@ module pnp_seq_tb;
   dma_done_t load_q[$];
   dma_done_t read_q[$];
   dma_done_t write_q[$];
+  int hold_done_idx;
   dma_task_t in_load[2];
   dma_task_t wgt_load[2];
   dma_task_t par_load[2];
@@ -638,7 +644,8 @@ module pnp_seq_tb;
         e.due = cycle + 1 + $urandom % 30;
         write_q.push_back(e);
       end
-      if (write_q.size() != 0 && write_q[0].due <= cycle) begin
+      if (write_q.size() != 0 && write_q[0].due <= cycle &&
+          !(write_q[0].last && write_q[0].idx == hold_done_idx)) begin
         store_done_valid <= 1'b1;
         store_done_idx   <= write_q[0].idx;
         store_done_last  <= write_q[0].last;
@@ -972,7 +979,9 @@ module pnp_seq_tb;
       cur_tap = (sh.mode == MODE_WINO4) ? cur_kreq.round : cur_kreq.tap;
       if (acc[st.buffer].ob < 0) acc[st.buffer].ob = cur_ob;
       if (acc[st.buffer].ob != cur_ob) fail("output block changes inside an accumulation");
-      if (cur_ob != acc[st.buffer].job.out_plane + (sh.stream ? 0 : (cur_ob / sh.blocks) * sh.blocks))
+      if (cur_ob != acc[st.buffer].job.out_plane + (runs_stream(
+              sh
+          ) ? 0 : (cur_ob / sh.blocks) * sh.blocks))
         fail("job plane does not match the weights");
 
       // Inputs: plane of the IN region the step reads
@@ -1116,9 +1125,11 @@ module pnp_seq_tb;
           if ((int'(t.y0) + g.p) % (g.s * g.th) != 0) fail("input rows off the tile grid");
           if (int'(t.rows) < g.k || (int'(t.rows) - g.k) % (g.s * g.th) != g.s * g.th - g.s)
             fail("input row count");
-          if (!sh.stream && (int'(t.y0) + g.p) % (g.s * g.th * sh.band_rows) != 0)
+          if (!runs_stream(sh) && (int'(t.y0) + g.p) % (g.s * g.th * sh.band_rows) != 0)
             fail("input band start");
-          if (!sh.stream && sh.mode != MODE_DW && (t.planes != g.ib || t.ext_addr != d.in_addr))
+          if (!runs_stream(
+                  sh
+              ) && sh.mode != MODE_DW && (t.planes != g.ib || t.ext_addr != d.in_addr))
             fail("input band planes");
         end else begin
           half = (t.slot == SLOT_RES1);
@@ -1583,6 +1594,96 @@ module pnp_seq_tb;
     if (!idle) fail("not idle after invalid descriptors");
   endtask
 
+  // The oldest layer completes while a new layer scans the layers in flight. The new
+  // layer overlaps only the middle one, so it must wait for that one to finish.
+  task automatic test_cross_race();
+    for (int delay = 0; delay < 10; delay++) begin
+      shape_t sh[3];
+      int base;
+      base = done_count;
+      sh[0] = mk(MODE_CONV1, 16, 2, 8, 8, 0, 0, 1, 1);
+      sh[1] = mk(MODE_CONV1, 18, 3, 8, 16, 0, 0, 1, 2);
+      sh[2] = mk(MODE_CONV1, 16, 2, 16, 8, 0, 0, 1, 1);
+      desc_tab[base] = desc_of(sh[0], 0);
+      desc_tab[base+1] = desc_of(sh[1], 30000);
+      desc_tab[base+2] = desc_of(sh[2], 30000);
+      for (int n = 0; n < 3; n++) begin
+        shape_of[base+n] = sh[n];
+        model_layer(base + n);
+      end
+
+      // Hold the oldest layer's completion until the new layer's checks near their end
+      hold_done_idx = base;
+      send(base, desc_tab[base]);
+      send(base + 1, desc_tab[base+1]);
+      while (!(write_q.size() != 0 && write_q[0].last && write_q[0].idx == base)) @(posedge clk);
+      send(base + 2, desc_tab[base+2]);
+      while (dut.u_check.state_r.name() != "CK_EXT") @(posedge clk);
+      repeat (delay) @(posedge clk);
+      hold_done_idx = -1;
+
+      while (done_count < base + 3) @(posedge clk);
+      repeat (50) @(posedge clk);
+      for (int n = 0; n < 3; n++) check_layer(base + n);
+      if (first_load_cycle[base+2] <= done_cycle[base+1])
+        fail($sformatf("delay %0d: overlapping layer started before the middle one finished", delay
+             ));
+      else
+        $display(
+            "delay %0d: overlapping layer's first load at %0d, middle layer done at %0d",
+            delay,
+            first_load_cycle[base+2],
+            done_cycle[base+1]
+        );
+    end
+    if (!idle) fail("not idle after the last layer");
+    model_drained();
+  endtask
+
+  // Depthwise layers with STREAM set: the resident order and its fit checks
+  task automatic test_dw_stream();
+    shape_t l   [$];
+    shape_t sh;
+    desc_t  d;
+    int     idx;
+
+    // Regions that end at the last scratchpad word with BLOCKS planes
+    sh = mk(MODE_DW, 20, 6, 40, 40, 1, 0, 2, 2);
+    sh.stream = 1;
+    sh.res = 1;
+    sh.region_start = 65536 - region_words(sh);
+    if (order_words(sh, 1) <= region_words(sh)) fail("the two orders take the same words");
+    l.push_back(sh);
+    sh = mk(MODE_DW, 14, 5, 24, 24, 1, 1, 1, 1);
+    sh.stream = 1;
+    l.push_back(sh);
+    sh = mk(MODE_DW, 30, 3, 16, 16, 1, 0, 1, 2);
+    sh.stream = 1;
+    sh.fp16 = 1;
+    l.push_back(sh);
+    run_layers(l);
+
+    // More than 32 blocks fails check 9, as in the resident order
+    sh = mk(MODE_DW, 8, 4, 8, 8, 1, 0, 2, 33);
+    sh.stream = 1;
+    d = desc_of(sh, 0);
+    idx = 200;
+    shape_of[idx] = sh;
+    desc_tab[idx] = d;
+    send(idx, d);
+    begin
+      longint t0;
+      t0 = cycle;
+      while (!inval_valid && cycle < t0 + 2000) @(posedge clk);
+      if (!inval_valid) fail("depthwise STREAM with 33 blocks: check 9 not reported");
+      else if (inval_code != INV_BLOCKS || inval_idx != idx)
+        fail($sformatf("depthwise STREAM with 33 blocks: reported as %0d", inval_code));
+      else $display("depthwise STREAM with 33 blocks: check 9 reported");
+    end
+    repeat (100) @(posedge clk);
+    if (!idle) fail("not idle after the invalid descriptor");
+  endtask
+
   // Back to back layers: the second reads the first one's output region
   task automatic test_cross();
     shape_t a, b, c;
@@ -1653,12 +1754,17 @@ module pnp_seq_tb;
 
   // Words the six regions of a shape take, packed as desc_of packs them
   function automatic int region_words(input shape_t sh);
+    return order_words(sh, runs_stream(sh));
+  endfunction
+
+  // The same in a given loop order
+  function automatic int order_words(input shape_t sh, input int stream);
     geo_t g;
     int in_planes, ro_planes, rows, total;
     g = geo_of(sh);
-    in_planes = sh.stream ? ((sh.blocks < g.ib) ? sh.blocks : g.ib) :
+    in_planes = (stream != 0) ? ((sh.blocks < g.ib) ? sh.blocks : g.ib) :
         (sh.mode == MODE_DW ? sh.blocks : g.ib);
-    ro_planes = sh.stream ? g.ob : sh.blocks;
+    ro_planes = (stream != 0) ? g.ob : sh.blocks;
     rows = sh.band_rows * g.th;
     total = 2 * in_planes * words_of(g.band_in_cols, sh.fp16) * g.band_in_rows;
     if (sh.res) total += 2 * ro_planes * words_of(g.stc * g.tw, sh.fp16) * rows;
@@ -1872,6 +1978,7 @@ module pnp_seq_tb;
     drop_idx = '0;
     clear = 1'b0;
     drop_cycle = 0;
+    hold_done_idx = -1;
     issued_after_drop = 0;
     desc_valid = 1'b0;
     desc = '0;
@@ -1892,8 +1999,10 @@ module pnp_seq_tb;
       "shapes": test_shapes();
       "pool": test_pool();
       "stream": test_stream();
+      "dw_stream": test_dw_stream();
       "invalid": test_invalid();
       "cross": test_cross();
+      "cross_race": test_cross_race();
       "drop": test_drop(0);
       "spad": test_spad();
       "reset": test_reset();
