@@ -45,8 +45,6 @@ Weaknesses
      - the kernel transform's worst case of 43 cycles from swap to full set assumes that the sequencer queues the next request as soon as a staging slot frees. A request that arrives only at the swap would need about 60 cycles, close to the 64 cycles of a 16-tile F(4x4) pass. This is not checked at the top level.
    * - Format change spacing at the top level
      - the accumulator needs an INT8 step to arrive at least 7 cycles after the last FP16 step. The accumulator's bench checks that spacing (``acc_fp_mixed_tight``). At the top level the closest format changes are those of the ``*_tight`` cases, with 17 to 22 idle array cycles between the layers, because the sequencer's flush empties the array first. No top-level case reaches the 7-cycle spacing itself.
-   * - Large files
-     - ``pnp_seq_tiler.sv`` (about 680 lines of logic), ``pnp_acc.sv`` and ``pnp_vpu.sv`` (about 850 lines each) are past the 600-line guideline for splitting a module. The input transform's fetch and the kernel transform's sum still hold inline FIFOs that could use the shared ``pnp_fifo``.
 
 Synthesis and layout
 --------------------

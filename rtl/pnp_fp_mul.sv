@@ -26,8 +26,7 @@ module pnp_fp_mul
   logic [7:0] a_exp;
   logic [7:0] b_exp;
 
-  logic [35:0] s1_low_r;
-  logic [35:0] s1_high_r;
+  logic [3:0][29:0] s1_part_r;
   logic signed [9:0] s1_exp_r;
   logic s1_sign_r;
   kind_e s1_kind_r;
@@ -55,7 +54,9 @@ module pnp_fp_mul
     end
   end
 
-  // Multiply by each half of the second significand, and add the exponents
+  // Multiply by each quarter of the second significand, and add the exponents.
+  // Quarters rather than halves keep the partial products short enough for the
+  // stage, because the operand comes straight from another unit's output register.
   assign a_significand = {i_a[30:23] != '0, i_a[22:0]};
   assign b_significand = {i_b[30:23] != '0, i_b[22:0]};
   assign a_exp = (i_a[30:23] == '0) ? 8'd1 : i_a[30:23];
@@ -63,18 +64,20 @@ module pnp_fp_mul
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      s1_low_r  <= a_significand * b_significand[11:0];
-      s1_high_r <= a_significand * b_significand[23:12];
+      for (int q = 0; q < 4; q++) begin
+        s1_part_r[q] <= a_significand * b_significand[6*q+:6];
+      end
       s1_exp_r  <= 10'(a_exp) + 10'(b_exp) - 10'sd300;
       s1_sign_r <= i_a[31] ^ i_b[31];
       s1_kind_r <= kind;
     end
   end
 
-  // Join the halves
+  // Join the quarters
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      s2_product_r <= {s1_high_r, 12'd0} + 48'(s1_low_r);
+      s2_product_r <= (48'(s1_part_r[3]) << 18) + (48'(s1_part_r[2]) << 12)
+          + (48'(s1_part_r[1]) << 6) + 48'(s1_part_r[0]);
       s2_exp_r <= s1_exp_r;
       s2_sign_r <= s1_sign_r;
       s2_kind_r <= s1_kind_r;

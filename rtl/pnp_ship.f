@@ -5,6 +5,7 @@ rtl/pnp_seq_pkg.sv
 rtl/pnp_itx_pkg.sv
 rtl/pnp_fp_pkg.sv
 rtl/pnp_acc_pkg.sv
+rtl/pnp_vpu_pkg.sv
 rtl/pnp_ram_1p.sv
 rtl/pnp_ram_2p.sv
 rtl/pnp_fp_norm.sv
@@ -61,5 +62,8 @@ rtl/pnp_vpu_lane.sv
 rtl/pnp_vpu_pack.sv
 rtl/pnp_vpu_fp_lane.sv
 rtl/pnp_vpu_pool.sv
+rtl/pnp_vpu_ctx.sv
+rtl/pnp_vpu_bq.sv
+rtl/pnp_vpu_oq.sv
 rtl/pnp_vpu.sv
 rtl/pnp_top.sv
