@@ -173,6 +173,7 @@ module pnp_seq
   // Tiler
   logic comp_open;
   serial_t comp_open_serial;
+  logic finish_open;
   logic tiler_busy;
   logic tiler_start;
   logic tiler_stop;
@@ -242,7 +243,7 @@ module pnp_seq
       .i_desc(check_desc),
       .i_tag(layer_wr_r),
       .i_stop(tiler_stop),
-      .i_open(comp_open),
+      .i_open(finish_open),
       .i_open_serial(comp_open_serial),
       .o_busy(tiler_busy),
       .o_load_valid(tl_load_valid),
@@ -343,6 +344,7 @@ module pnp_seq
   logic comp_ready;
   logic comp_wait_buffer;
   logic comp_idle;
+  logic comp_open_job;
   logic rq_empty;
   logic rq_full;
   logic rq_ready;
@@ -364,9 +366,13 @@ module pnp_seq
   logic task_grant;
   logic retire_fire;
 
+  // Finish a begun accumulation only on a drop. An abort ends it at once, because
+  // the DMA takes no load while the abort runs.
+  assign finish_open = comp_open && !i_abort;
+
   assign lq_dropped = lq_valid && is_dropped(drop_ctl, lq_head.work.desc_idx);
   assign lq_issue = lq_valid && (!lq_dropped ||
-      (lq_head.cont && comp_open && (lq_head.serial == comp_open_serial)));
+      (lq_head.cont && finish_open && (lq_head.serial == comp_open_serial)));
   // Offer nothing in the clear cycle: the queues still hold the aborted tasks
   assign o_load_valid = lq_issue && load_grant && !i_clear;
   assign o_load = lq_head.work;
@@ -380,7 +386,7 @@ module pnp_seq
   assign cq_out_slot = cq_head.out_half ? SLOT_OUT1 : SLOT_OUT0;
   assign cq_dropped = cq_valid && is_dropped(drop_ctl, cq_head.desc_idx);
   assign cq_issue = cq_valid && (!cq_dropped ||
-      (!cq_head.acc_first && comp_open && (cq_head.serial == comp_open_serial)));
+      (!cq_head.acc_first && finish_open && (cq_head.serial == comp_open_serial)));
   assign cq_pop = task_grant && comp_ready && rq_ready;
 
   // Register finished jobs at the port. Their slots are released a cycle later,
@@ -485,6 +491,7 @@ module pnp_seq
       .o_open(comp_open),
       .o_open_serial(comp_open_serial),
       .o_wait_buffer(comp_wait_buffer),
+      .o_open_job(comp_open_job),
       .o_idle(comp_idle)
   );
 
@@ -596,12 +603,16 @@ module pnp_seq
     end
   end
 
+  // Leave the drain job of an aborted accumulation to the clear, because its buffer never fills
+  logic open_job_left;
+  assign open_job_left = i_abort && comp_open_job;
+
   // Idle once nothing issuable is queued and nothing handed out is open
   assign o_idle = (acc_state_r == A_IDLE || (acc_state_r == A_WAIT && held_dropped)) &&
       check_ready && !tiler_busy && !(lq_valid && lq_issue) && !(sq_valid && !sq_dropped) &&
-      !(cq_valid && cq_issue) && comp_idle && !rq_valid && (loads_out_r == 0) &&
-      (reads_out_r == 0) && (stores_out_r == 0) && (jobs_out_r == 0) &&
-      !head_done;
+      !(cq_valid && cq_issue) && comp_idle && (!comp_open_job || i_abort) && !rq_valid &&
+      (loads_out_r == 0) && (reads_out_r == 0) && (stores_out_r == 0) &&
+      (jobs_out_r == PENDING_W'(open_job_left)) && !head_done;
 
   // Stall counters
   assign o_stall_load = cq_issue && cq_wait_load;
@@ -654,5 +665,15 @@ module pnp_seq
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_desc_done_valid |=> !o_desc_done_valid || layer_r[layer_rd_r].done);
+
+`ifndef SYNTHESIS
+  // Offer the DMA no task during an abort
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   i_abort |-> !o_load_valid && !o_store_valid);
+
+  // Leave no task waiting for a load that the abort keeps from being handed out
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   i_abort && cq_issue && cq_wait_load |-> (loads_out_r != 0));
+`endif
 
 endmodule

@@ -29,6 +29,7 @@ module pnp_seq_comp
     output logic o_open,
     output serial_t o_open_serial,
     output logic o_wait_buffer,
+    output logic o_open_job,
     output logic o_idle
 );
 
@@ -100,6 +101,7 @@ module pnp_seq_comp
   desc_t sd;
   /* verilator lint_on UNUSEDSIGNAL */
   logic st_buf;
+  logic [ENTRIES-1:0] open_buf;
   logic [3:0] k_subs;
   logic [3:0] s_subs;
   logic k_last_pass;
@@ -451,7 +453,11 @@ module pnp_seq_comp
 
   assign o_open = open_r;
   assign o_open_serial = open_serial_r;
-  assign o_idle = (tbuf_valid_r == '0) && (s_state_r == S_IDLE) && (busy_r == '0) &&
+
+  // Report the drain job of the open accumulation apart, since an abort never finishes it
+  assign open_buf = ENTRIES'(open_r) << last_buf_r;
+  assign o_open_job = (busy_r & open_buf) != '0;
+  assign o_idle = (tbuf_valid_r == '0) && (s_state_r == S_IDLE) && ((busy_r & ~open_buf) == '0) &&
       (tasks_out_r == 0);
 
   // Queue handshakes

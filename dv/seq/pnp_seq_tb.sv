@@ -597,9 +597,15 @@ module pnp_seq_tb;
   int issued_after_drop;
   longint drop_cycle;
 
+  // Take no task during an abort, as the DMA does
+  logic load_offer;
+  logic store_offer;
+  assign load_ready  = load_offer && !abort;
+  assign store_ready = store_offer && !abort;
+
   always @(posedge clk) begin
-    load_ready <= ($urandom % 4) != 0;
-    store_ready <= ($urandom % 4) != 0;
+    load_offer <= ($urandom % 4) != 0;
+    store_offer <= ($urandom % 4) != 0;
     load_done_valid <= 1'b0;
     store_read_done_valid <= 1'b0;
     store_done_valid <= 1'b0;
@@ -1891,7 +1897,7 @@ module pnp_seq_tb;
   endtask
 
   // Drop or abort in mid-layer, then clear and run a fresh layer
-  task automatic test_drop(input int use_abort);
+  task automatic test_drop(input bit use_abort, input bit wait_open);
     shape_t a, b, c, e;
     longint t0;
     model_on = 0;
@@ -1919,8 +1925,8 @@ module pnp_seq_tb;
     while (!first_load_cycle.exists(1)) @(posedge clk);
     repeat (100 + $urandom % 200) @(posedge clk);
 
-    // Mode 2 drops while the streaming layer has an accumulation open
-    if (use_abort == 2) begin
+    // Drop or abort while the streaming layer has an accumulation open
+    if (wait_open) begin
       while (!(acc[0].valid && acc[0].layer == 1) && !(acc[1].valid && acc[1].layer == 1))
       @(posedge clk);
       repeat ($urandom % 20) @(posedge clk);
@@ -1928,12 +1934,12 @@ module pnp_seq_tb;
     end
     @(negedge clk);
     drop_cycle = cycle;
-    if (use_abort == 1) abort = 1'b1;
+    if (use_abort) abort = 1'b1;
     else begin
       drop_idx   = 1;
       drop_valid = 1'b1;
     end
-    $display("%s at cycle %0d", (use_abort == 1) ? "abort" : "drop of descriptor 1", cycle);
+    $display("%s at cycle %0d", use_abort ? "abort" : "drop of descriptor 1", cycle);
     t0 = cycle;
     while (!(idle && load_q.size() == 0 && read_q.size() == 0 && write_q.size() == 0 &&
              retire_q.size() == 0 && drain_q.size() == 0 && post_q.size() == 0))
@@ -1942,10 +1948,16 @@ module pnp_seq_tb;
     if (!idle) fail("idle dropped again with nothing to do");
     $display("idle %0d cycles later, %0d loads of dropped layers finished an open accumulation",
              cycle - t0, issued_after_drop);
-    if (use_abort != 1 && issued_after_drop > 6) fail("dropped layer kept loading");
+    if (!use_abort && issued_after_drop > 6) fail("dropped layer kept loading");
     foreach (done_order[n]) if (done_order[n] != 0) fail("dropped descriptor completed");
-    if (use_abort != 1 && (done_order.size() != 1))
+    if (!use_abort && (done_order.size() != 1))
       fail($sformatf("older descriptor did not complete: %p", done_order));
+
+    // Check that only an abort leaves an accumulation open, then empty the model with the clear
+    if (!use_abort && (acc[0].valid || acc[1].valid)) fail("drop left an accumulation open");
+    if (acc[0].valid || acc[1].valid) $display("abort left an accumulation open");
+    acc[0].valid = 0;
+    acc[1].valid = 0;
     clear = 1'b1;
     @(negedge clk);
     clear = 1'b0;
@@ -2003,12 +2015,13 @@ module pnp_seq_tb;
       "invalid": test_invalid();
       "cross": test_cross();
       "cross_race": test_cross_race();
-      "drop": test_drop(0);
+      "drop": test_drop(0, 0);
       "spad": test_spad();
       "reset": test_reset();
       "random": test_random();
-      "abort": test_drop(1);
-      "drop_open": test_drop(2);
+      "abort": test_drop(1, 0);
+      "drop_open": test_drop(0, 1);
+      "abort_open": test_drop(1, 1);
       "wino4": test_wino4();
       "strip": test_strip();
       "fp16": test_fp16();
