@@ -201,5 +201,10 @@ descriptor has completed, the command processor halts and pulses a clear
 that returns queues, scoreboard and pipelines to their reset state. Abort
 uses the same drain and clear for every descriptor.
 
+On a drop, the compute sequencer still finishes an accumulation that it has
+begun, and the DMA still takes that accumulation's loads. An abort leaves such
+an accumulation unfinished, because the DMA takes no task while the abort runs.
+Its accumulator buffer and drain job then wait for the clear.
+
 There is one clock and one synchronous reset. The AXI port is reset with the
 block.

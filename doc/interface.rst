@@ -1105,8 +1105,9 @@ every issued write burst gets all its beats and its response; every read
 beat is accepted and dropped; queues, scoreboard and pipelines clear. When
 nothing is outstanding, CONS_IDX takes the value of PROD_IDX, ABORTING and
 HALTED clear and IRQ_STATUS.ABORT_DONE is set. The engine is then idle and
-fetches the next descriptor that you queue. Memory written by the aborted
-layers is undefined. Write PROD_IDX only after the abort has finished:
+fetches the next descriptor that you queue. Layers in progress are not
+finished, even an accumulation over input-channel chunks that has begun, and
+memory written by the aborted layers is undefined. Write PROD_IDX only after the abort has finished:
 descriptors queued while it runs are discarded with the rest.
 
 A descriptor whose completion falls in the cycle of the ABORT write completes
