@@ -65,7 +65,7 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Unit synthesis (``make synth-units``)
      - each unit alone has positive slack: seq 6.7 ps, itx 5.0 ps, ktx 24.5 ps, mac 13.5 ps, acc 16.3 ps, vpu 8.9 ps, and the FP library's adder 21.6 ps, multiplier 2.7 ps and rounding stage 13.0 ps. These margins are thin and listed so that later changes watch them; the synthesis tool spends spare time on area, so its slack is always near zero.
    * - Layout (``make pnr``)
-     - cmd, itx, seq, ktx and mac route with no router DRC violation and positive setup and hold slack at both corners (cmd: setup 462 ps and 1,050 ps, hold 25.8 ps and 9.2 ps at the slow and fast corners, after the ports got their own minimum and maximum delays). The itx, ktx and mac layouts predate the FP16 datapath and were not rerun. dma ends with 219 to 616 router DRC violations near its top edge, cause not found. spad stops at global route with congestion (288 macros at 45% utilization). acc and vpu were not laid out, and the design was not laid out whole.
+     - cmd, itx, seq, ktx, mac and acc route with no router DRC violation and positive setup and hold slack at both corners. The accumulator (422,049 cells after synthesis, 160 macros, 51% utilization at the finish) has setup 80.9 ps and hold 7.4 ps at the slow corner, setup 893.6 ps and hold 5.6 ps at the fast corner, after 26 minutes and 7.2 GB, and ``make equiv`` proves its routed netlist equal to the RTL. The MAC array was not laid out whole: scaled from the accumulator it would take about an hour and 16 GB, and the module has no parameter for a smaller array, so one position group (``pnp_mac_group``, one of 16, 61,558 cells) was laid out instead and passes (setup 246.9 ps and hold 27.9 ps at the slow corner, 1,333.5 ps and 14.0 ps at the fast corner) with its equivalence proved. Alone, the group gives its control inputs the ordinary port budget, so the nets that fan out from the array's control to all 16 groups are not timed by that layout. The itx and ktx layouts predate the FP16 datapath and were not rerun. dma ends with about 1,140 router DRC violations, nearly all on M4 in front of the pin edges of four of its 13 register-file macros, where an M5 power-strap pair of the core grid runs 0.3 to 2 um from the pins; a larger macro halo (5 um) did not help, because the straps cross it. spad stops at global route with congestion (288 macros at 45% utilization). vpu was not laid out, and the design was not laid out whole.
    * - Netlist simulation
      - ``make gls`` runs the netlist of ``make synth`` from X: with reset held for one edge, every control output is known in the 1,000 cycles after it, and ``direct3x3_s1_pad1`` passes on the netlist in about two minutes. Only that one top-level case runs, and cell timing is not simulated. Synthesis turns about 2,000 register bits into constants because their value can never change, and for a bit without a reset it takes that constant as the power-up value, so those bits never start from X in the netlist run.
    * - Macro timing
