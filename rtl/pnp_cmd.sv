@@ -222,6 +222,8 @@ module pnp_cmd
   logic halt_now;
   logic all_idle;
   logic all_idle_r;
+  logic units_idle;
+  logic dp_idle_r;
   logic busy_r;
   logic busy_nxt;
   logic clear_r;
@@ -579,7 +581,11 @@ module pnp_cmd
 
   // Halt and abort
 
-  assign all_idle = i_seq_idle && i_dma_idle && i_dp_idle;
+  // Take the datapath's idle a cycle late, because it arrives late from its
+  // units and fans out through the abort and halt ends. The datapath starts
+  // only on work from the sequencer, which is idle in both cycles checked.
+  assign units_idle = i_seq_idle && i_dma_idle && i_dp_idle;
+  assign all_idle = i_seq_idle && i_dma_idle && dp_idle_r;
 
   assign halt_now = err_active_r && !halted_r && !aborting_r && (cons_idx_r == err_index_r)
       && all_idle && all_idle_r && (buf_state_r == BUF_EMPTY)
@@ -595,6 +601,7 @@ module pnp_cmd
       aborting_r <= 1'b0;
       abort_settle_r <= 1'b0;
       all_idle_r <= 1'b0;
+      dp_idle_r <= 1'b0;
       clear_r <= 1'b0;
     end else begin
       if (abort_end || err_clear_go) begin
@@ -617,6 +624,7 @@ module pnp_cmd
 
       abort_settle_r <= aborting_r && !abort_end;
       all_idle_r <= all_idle;
+      dp_idle_r <= i_dp_idle;
       clear_r <= abort_end || halt_now;
     end
   end
@@ -630,7 +638,7 @@ module pnp_cmd
 
   // Status and counters
 
-  assign busy_nxt = aborting_r || (buf_state_r != BUF_EMPTY) || !flag_empty || !all_idle
+  assign busy_nxt = aborting_r || (buf_state_r != BUF_EMPTY) || !flag_empty || !units_idle
       || fetch_go;
 
   always_ff @(posedge i_clk) begin
@@ -797,7 +805,7 @@ module pnp_cmd
   else $error("pnp_cmd: dropped descriptor completed");
 
   // Abort and halt
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clear |-> $past(all_idle))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clear |-> $past(units_idle))
   else $error("pnp_cmd: clear while a unit is busy");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) halted_r |-> err_active_r)
   else $error("pnp_cmd: halted without a recorded error");

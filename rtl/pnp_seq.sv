@@ -128,13 +128,40 @@ module pnp_seq
   // Accept nothing while in reset
   assign o_desc_ready = i_rst_n && check_ready && (acc_state_r == A_IDLE);
 
+  // Register the descriptor and the store completions at the border, because
+  // both arrive late from their units. The check starts a cycle after the
+  // handshake, and a completion counts a cycle after the DMA reports it.
+  logic  desc_take_r;
+  desc_t desc_in_r;
+  idx_t  desc_idx_in_r;
+  logic  store_done_valid_r;
+  idx_t  store_done_idx_r;
+  logic  store_done_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      desc_take_r <= 1'b0;
+      store_done_valid_r <= 1'b0;
+    end else begin
+      desc_take_r <= i_desc_valid && o_desc_ready;
+      store_done_valid_r <= i_store_done_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    desc_in_r <= i_desc;
+    desc_idx_in_r <= i_desc_idx;
+    store_done_idx_r <= i_store_done_idx;
+    store_done_last_r <= i_store_done_last;
+  end
+
   pnp_seq_check u_check (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(i_clear),
-      .i_valid(i_desc_valid && o_desc_ready),
-      .i_desc(i_desc),
-      .i_desc_idx(i_desc_idx),
+      .i_valid(desc_take_r),
+      .i_desc(desc_in_r),
+      .i_desc_idx(desc_idx_in_r),
       .o_ready(check_ready),
       .o_done(check_done),
       .o_ok(check_ok),
@@ -572,9 +599,9 @@ module pnp_seq
         desc_tab_r[layer_wr_r] <= check_desc;
         layer_wr_r <= layer_wr_r + 1'b1;
       end
-      if (i_store_done_valid && i_store_done_last) begin
+      if (store_done_valid_r && store_done_last_r) begin
         for (int n = 0; n < LAYERS; n++) begin
-          if (layer_r[n].valid && (layer_r[n].idx == i_store_done_idx)) layer_r[n].done <= 1'b1;
+          if (layer_r[n].valid && (layer_r[n].idx == store_done_idx_r)) layer_r[n].done <= 1'b1;
         end
       end
       if (head_done) begin
@@ -598,7 +625,7 @@ module pnp_seq
     end else begin
       loads_out_r <= loads_out_r + PENDING_W'(lq_pop) - PENDING_W'(i_load_done_valid);
       reads_out_r <= reads_out_r + PENDING_W'(sq_pop) - PENDING_W'(i_store_read_done_valid);
-      stores_out_r <= stores_out_r + PENDING_W'(sq_pop) - PENDING_W'(i_store_done_valid);
+      stores_out_r <= stores_out_r + PENDING_W'(sq_pop) - PENDING_W'(store_done_valid_r);
       jobs_out_r <= jobs_out_r + PENDING_W'(o_job_valid && i_job_ready) - PENDING_W'(done_valid_r);
     end
   end

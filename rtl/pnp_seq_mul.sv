@@ -15,39 +15,59 @@ module pnp_seq_mul #(
 );
 
   localparam int unsigned DIGITS = B_W / DIGIT_W;
-  localparam int unsigned P_W = A_W + B_W;
+  localparam int unsigned PART_W = A_W + DIGIT_W;
 
   logic [A_W-1:0] a_r;
   logic [B_W-1:0] b_r;
-  logic [P_W-1:0] p_r;
   logic [$clog2(DIGITS+1)-1:0] left_r;
-  logic [A_W+DIGIT_W-1:0] partial;
+  logic [PART_W-1:0] partial_r;
+  logic partial_valid_r;
+  logic [A_W-1:0] high_r;
+  logic [B_W-1:0] low_r;
+  logic [PART_W-1:0] sum;
 
-  // One digit of the multiplier a cycle, most significant first
-  assign partial = a_r * b_r[B_W-1-:DIGIT_W];
+  // Add the registered partial product to the running high part
+  assign sum = PART_W'(high_r) + partial_r;
 
+  // Take one digit a cycle, least significant first, and add it a cycle later.
+  // The partial product is registered so that the digit product and the
+  // accumulating add fall in separate cycles.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       left_r <= '0;
+      partial_valid_r <= 1'b0;
       a_r <= '0;
       b_r <= '0;
-      p_r <= '0;
+      partial_r <= '0;
+      high_r <= '0;
+      low_r <= '0;
     end else if (i_start) begin
       left_r <= DIGITS[$bits(left_r)-1:0];
+      partial_valid_r <= 1'b0;
       a_r <= i_a;
       b_r <= i_b;
-      p_r <= '0;
-    end else if (left_r != 0) begin
-      left_r <= left_r - 1'b1;
-      b_r <= b_r << DIGIT_W;
-      p_r <= (p_r << DIGIT_W) + P_W'(partial);
+      high_r <= '0;
+      low_r <= '0;
+    end else begin
+      partial_valid_r <= (left_r != 0);
+      if (left_r != 0) begin
+        left_r <= left_r - 1'b1;
+        partial_r <= a_r * b_r[DIGIT_W-1:0];
+        b_r <= b_r >> DIGIT_W;
+      end
+      if (partial_valid_r) begin
+        high_r <= sum[PART_W-1:DIGIT_W];
+        low_r  <= {sum[DIGIT_W-1:0], low_r[B_W-1:DIGIT_W]};
+      end
     end
   end
 
-  assign o_busy = (left_r != 0);
-  assign o_p = p_r;
+  assign o_busy = (left_r != 0) || partial_valid_r;
+  assign o_p = {high_r, low_r};
 
+`ifndef SYNTHESIS
   // Start only when idle
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy);
+`endif
 
 endmodule
