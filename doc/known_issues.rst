@@ -59,11 +59,11 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Item
      - State
    * - Full-size synthesis (``make synth``)
-     - misses 400 MHz by 170 ps at the slow corner. Each unit is synthesized apart, because a flat run of the full design did not fit the machine's 24 GiB, and the whole design is timed across the unit borders. The run takes about 5 minutes and 5 GB: 2,528,901 cells and 830,632 um2. The worst paths are inside the post-processing (the beat queue's read select into the lane sums, the FP32 multiplier's first stage) and are about 190 ps harsher there than in the unit's own run. Failing paths across unit borders: input transform ``req_addr_r`` through the scratchpad arbiter and back (-37.1 ps), array ``o_p_step`` and ``o_p_data`` into the accumulator (-28.7 and -13.8 ps), post-processing ``o_job_done`` into the sequencer (-11.7 ps), command processor ``o_apb_prdata`` to the port (-7.5 ps), ``o_drop_idx`` into the DMA (-5.1 ps) and ``o_fetch_addr`` (-1.5 ps). One round of fixes (post-processing zero-point operands and lane multipliers, the AXI W channel from a register) took the whole design from -177 to -170 ps. No clock was relaxed and no exception added.
+     - misses 400 MHz by 133 ps at the slow corner, after two rounds of RTL fixes (from -177 and then -170 ps). Each unit is synthesized apart, because a flat run of the full design did not fit the machine's 24 GiB, and the whole design is timed across the unit borders, in about 5 minutes and 5.5 GB: 2,539,118 cells and 834,009 um2. The worst path of the whole is in the post-processing's FP32 multiplier, from the exponent of its second stage into the product of its third (``u_scale.s2_exp_r`` to ``s3_prod_r``); it meets the clock in the unit's own run and is about 150 ps harsher with the full design's wire estimate. Repeated runs of nearly the same RTL gave -115 to -140 ps, because each unit's build trades spare time for area differently. Border paths that still fail: the reset-gated outputs ``o_apb_pready``, ``o_axi_arvalid``, ``o_axi_awvalid`` and ``o_axi_wvalid`` (-7.5 ps; the specification holds them low while ``i_rst_n`` is low, so each is ANDed with the reset, and the unit border places that gate behind the unit's reset tree, while the whole path from ``i_rst_n`` has +277 ps), the sequencer's inputs ``i_load_done_slot``, ``i_store_read_done_valid`` and ``i_step_ready`` and the scratchpad's ``i_dmw_addr`` (-4.9 ps each), and the accumulator's ``o_drain`` (-0.5 ps). No clock was relaxed and no exception added.
    * - Per unit in the full-size run
-     - cells, area in um2 and worst slack in ps: cmd 6,301, 893, -1.5; dma 68,657, 13,772, +10.2; spad 67,963, 451,574, +3.6; seq 46,463, 6,644, +0.3; itx 190,440, 25,996, -37.1; ktx 311,856, 41,678, +2.9; mac 993,870, 133,873, -28.7; acc 411,938, 94,024, +26.5; vpu 431,411, 62,177, -11.7.
+     - cells, area in um2 and worst slack in ps, including the paths that cross the unit's ports: cmd 6,408, 907, +3.4; dma 68,926, 13,817, +8.9; spad 75,832, 452,565, +3.6; seq 45,008, 6,858, +4.6; itx 191,768, 25,990, +11.9; ktx 311,877, 41,662, +12.1; mac 995,320, 134,106, +57.2; acc 413,905, 95,324, -0.5; vpu 430,073, 62,781, +17.8.
    * - Unit synthesis (``make synth-units``)
-     - each unit alone has positive slack: seq 6.7 ps, itx 5.0 ps, ktx 24.5 ps, mac 13.5 ps, acc 16.3 ps, vpu 8.9 ps, and the FP library's adder 21.6 ps, multiplier 2.7 ps and rounding stage 13.0 ps. These margins are thin and listed so that later changes watch them; the synthesis tool spends spare time on area, so its slack is always near zero.
+     - each unit alone has positive slack in its last run: cmd 15.2 ps, dma 12.8 ps, seq 2.4 ps, itx 5.0 ps, ktx 15.0 ps, mac 13.5 ps, acc 30.8 ps, vpu 13.3 ps, and the FP library's adder 21.6 ps and rounding stage 13.0 ps. The FP library's multiplier was not run alone again after its first stage was split. These margins are thin and listed so that later changes watch them; the synthesis tool spends spare time on area, so its slack is always near zero, and the same RTL gave between +1.8 and +45 ps for the post-processing in different runs.
    * - Layout (``make pnr``)
      - cmd, itx, seq, ktx, mac and acc route with no router DRC violation and positive setup and hold slack at both corners. The accumulator (422,049 cells after synthesis, 160 macros, 51% utilization at the finish) has setup 80.9 ps and hold 7.4 ps at the slow corner, setup 893.6 ps and hold 5.6 ps at the fast corner, after 26 minutes and 7.2 GB, and ``make equiv`` proves its routed netlist equal to the RTL. The MAC array was not laid out whole: scaled from the accumulator it would take about an hour and 16 GB, and the module has no parameter for a smaller array, so one position group (``pnp_mac_group``, one of 16, 61,558 cells) was laid out instead and passes (setup 246.9 ps and hold 27.9 ps at the slow corner, 1,333.5 ps and 14.0 ps at the fast corner) with its equivalence proved. Alone, the group gives its control inputs the ordinary port budget, so the nets that fan out from the array's control to all 16 groups are not timed by that layout. The itx and ktx layouts predate the FP16 datapath and were not rerun. dma ends with about 1,140 router DRC violations, nearly all on M4 in front of the pin edges of four of its 13 register-file macros, where an M5 power-strap pair of the core grid runs 0.3 to 2 um from the pins; a larger macro halo (5 um) did not help, because the straps cross it. spad stops at global route with congestion (288 macros at 45% utilization). vpu was not laid out, and the design was not laid out whole.
    * - Netlist simulation

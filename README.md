@@ -64,9 +64,11 @@ Open items are in `doc/known_issues.rst`.
 
 Synthesis and layout results are in `doc/known_issues.rst`. The full-size
 design synthesizes unit by unit and is timed whole by `make synth`: it misses
-400 MHz by 170 ps at the slow corner, in the post-processing. Five of the
-seven units laid out passed `make pnr`, three of them (itx, ktx, mac) before
-the FP16 datapath was added.
+400 MHz by 133 ps at the slow corner, in the post-processing's FP32
+multiplier. Six of the eight units laid out passed `make pnr` (the MAC array
+as one of its 16 position groups), two of them (itx, ktx) before the FP16
+datapath was added. `make gls` runs the synthesized netlist from X through
+reset and one top-level case.
 
 ## Documents
 
