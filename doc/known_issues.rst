@@ -38,7 +38,7 @@ Weaknesses
    * - No load lookahead across layers
      - a layer's first band loads only after the previous layer has issued all its tasks, so back-to-back layers leave the array idle at the boundary. No measured case covers this.
    * - Narrow deep INT8 layer
-     - the 7x7, 2,048-to-512-channel F(2x2) layer of design review finding 9 keeps the array busy in 14.5% of its 1,836,836 cycles (``measure_int8_7x7_2048_f2`` in ``make perf``). The DMA read engine is the limit: the array spends nearly all its idle cycles waiting for an input load. The streaming order loads the batch's input rows again for every output block, and each 7-pixel input row is an AXI burst of 2 or 3 beats, so about 127,000 of the layer's 145,553 read bursts are such rows. Each burst holds one of the 16 read slots for the 150-cycle read latency, so the slots and not the bytes set the pace, and an output block takes about 28,300 cycles against 4,096 of compute. The case's chunks of 227 and 29 input blocks add a second loss, because the next output block's weight load waits for its half while the array computes the large chunk (chunks of 128 give 16.2%). The weights alone allow 71.1% busy at the memory model's 80% read ready, and the streaming order's input reload at full bursts allows 42.3%. Reading the rows of a short box as longer bursts, with the gaps dropped by the realigner, would remove most of the bursts. No requirement sets a figure.
+     - the 7x7, 2,048-to-512-channel F(2x2) layer of design review finding 9 keeps the array busy in 14.5% of its 1,836,916 cycles (``measure_int8_7x7_2048_f2`` in ``make perf``). The DMA read engine is the limit: the array spends nearly all its idle cycles waiting for an input load. The streaming order loads the batch's input rows again for every output block, and each 7-pixel input row is an AXI burst of 2 or 3 beats, so about 127,000 of the layer's 145,553 read bursts are such rows. Each burst holds one of the 16 read slots for the 150-cycle read latency, so the slots and not the bytes set the pace, and an output block takes about 28,300 cycles against 4,096 of compute. The case's chunks of 227 and 29 input blocks add a second loss, because the next output block's weight load waits for its half while the array computes the large chunk (chunks of 128 give 16.2%). The weights alone allow 71.1% busy at the memory model's 80% read ready, and the streaming order's input reload at full bursts allows 42.3%. Reading the rows of a short box as longer bursts, with the gaps dropped by the realigner, would remove most of the bursts. No requirement sets a figure.
    * - First F(4x4) tile of a pass
      - it reads 36 scratchpad words, which fit the four cycles of an FP16 step only at a row pitch of 4 modulo 16 with every request granted. Other pitches, or grants lost to the DMA, stall the array. FP16 stride-2 direct windows put 16 words on 8 banks and need two of the step's four cycles.
    * - Late weight requests in FP16

@@ -51,7 +51,7 @@ Open items are in `doc/known_issues.rst`.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | MAC array busy from first to last tile, 56x56x64-to-64 INT8 F(2x2), 150-cycle read latency, ready low on 20% of cycles | at least 85% | 99.75% (50,176 of 50,303 cycles) | `make perf` |
-| F(2x2) cycles over direct cycles on that layer | at most 0.5 | 0.420 (57,231 against 136,200) | `make perf` |
+| F(2x2) cycles over direct cycles on that layer | at most 0.5 | 0.421 (57,296 against 136,222) | `make perf` |
 | DMA read bandwidth, long box, 200-cycle read latency | at least 90% | 96.5% | `make dma-bw` |
 | RTL line and branch coverage | at least 90% | 99.8% lines, 99.5% branches, 93 of 93 cover points | `make coverage` |
 | FP16 F(2x2) accuracy, largest error over the sum of absolute products, 1/3/8/64 input channels | under 2^-9 | 2^-11.05 worst (RTL runs), 2^-11.07 worst (model) | `make accuracy` |
@@ -59,8 +59,8 @@ Open items are in `doc/known_issues.rst`.
 | Mutants killed | 30, at most two waived | 39 of 41 rows killed, 2 waived as equivalent | `make mutants` |
 | Formal proofs of ordering and ownership | all pass | 14 of 14 tasks, the scoreboard unbounded | `make formal` |
 | 1x1 INT8 layer with 16 input channels, array busy | none | 41.2% | `measure_1x1_c16` in `make test` |
-| 56x56x64-to-64 FP16 cycles, array busy from first to last tile: F(2x2), F(4x4), direct | none | 222,220, 100.0%; 174,718, 98.3%; 537,546, 100.0% | `make perf` |
-| 7x7x2,048-to-512 INT8 F(2x2), array busy | none | 14.5% of 1,836,836 cycles | `make perf` |
+| 56x56x64-to-64 FP16 cycles, array busy from first to last tile: F(2x2), F(4x4), direct | none | 222,093, 100.0%; 174,686, 98.3%; 537,587, 100.0% | `make perf` |
+| 7x7x2,048-to-512 INT8 F(2x2), array busy | none | 14.5% of 1,836,916 cycles | `make perf` |
 
 Synthesis and layout results are in `doc/known_issues.rst`. The full-size
 design synthesizes unit by unit and is timed whole by `make synth`: it misses
