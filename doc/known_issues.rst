@@ -89,9 +89,11 @@ Verification limits
    * - Two-state reads out of range
      - the simulator's two-state mode wraps a read outside an unpacked array to a valid entry instead of X, so such faults are seen only by the four-state tests (``itx_four_state``).
    * - Coverage counting
-     - hits made while reset is asserted count. Verilator counts no continuous assignment as a line, and never counts a branch whose body is a ``return`` inside a function, whatever calls the function, so 12 branch points of ``pnp_itx_fetch``, ``pnp_seq_comp``, ``pnp_vpu_lane`` and ``pnp_vpu_pool`` show as missed although the cases take them. ``pnp_ktx_csa.sv`` line 43 tests a parameter that is true in every instance.
+     - hits made while reset is asserted count. Verilator counts no continuous assignment as a line, and never counts a branch or line whose body is a ``return`` inside a function, whatever calls the function, so branch points of ``pnp_itx_fetch``, ``pnp_vpu_lane`` and ``pnp_vpu_pool`` and three lines of ``pnp_seq_comp`` show as missed although the cases take them. ``pnp_ktx_csa.sv`` line 43 tests a parameter that is true in every instance.
    * - Tiler wait for the compute queue
      - no case makes the tiler wait in T_STASK (``pnp_seq_tiler.sv``), because in the streaming order the compute queue never fills. A streaming case in which compute falls behind the loads would reach it.
+   * - Depthwise arms of the streaming order
+     - depthwise layers now run in the resident order whatever STREAM says, so the depthwise arms of the tiler's streaming states (``T_SPAR``, ``last_chunk``) and of the payloads can no longer be reached; coverage shows them as missed branches. They are still in the RTL and should be removed.
    * - Accuracy from RTL runs
      - the testbench has no memory dump, so the RTL figure of ``make accuracy`` reads the output bytes of top-level runs that passed the bit-exact check against the model. A run that fails gives no figure and fails the target.
    * - Cases the script cannot target
