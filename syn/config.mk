@@ -31,3 +31,6 @@ export PLACE_DENSITY ?= 0.60
 
 # Hold repair at the fast corner leaves a small margin
 export HOLD_SLACK_MARGIN = 5
+
+# Settings of one unit (floorplan, macro placement, density), where it has any
+-include $(dir $(DESIGN_CONFIG))$(DESIGN_NAME).mk
