@@ -7,7 +7,7 @@ package pnp_fp_pkg;
 
   // Enabled cycles from operands to result
   localparam int unsigned FP_ADD_LAT = 3;
-  localparam int unsigned FP_MUL_LAT = 3;
+  localparam int unsigned FP_MUL_LAT = 4;
 
   // Classify without the sign bit
   // verilator lint_off UNUSEDSIGNAL

@@ -36,7 +36,7 @@ module pnp_vpu
     output logic o_idle
 );
 
-  localparam int unsigned LAT = 15;
+  localparam int unsigned LAT = 17;
 
   typedef logic signed [7:0] byte_t;
   typedef byte_t [LANES-1:0] pixel_t;
@@ -91,7 +91,7 @@ module pnp_vpu
   lane_corrs_t corr_r;
   (* dont_touch = "true" *) logic signed [7:0] zp_res_r[DRAIN_PX];
   (* dont_touch = "true" *) logic signed [31:0] res_mult_r[DRAIN_PX];
-  logic signed [31:0] lane_mult_r[LANES];
+  (* dont_touch = "true" *) logic signed [31:0] lane_mult_r[DRAIN_PX][LANES];
   (* dont_touch = "true" *) logic [5:0] res_shift_r[DRAIN_PX][2];
   (* dont_touch = "true" *) lane_shifts_t shift_r[DRAIN_PX][2];
   (* dont_touch = "true" *) logic res_en_r[DRAIN_PX];
@@ -288,11 +288,13 @@ module pnp_vpu
   // the context select and its fan-out stay off the lane arithmetic
   always_ff @(posedge i_clk) begin
     corr_r <= ctx_corr[launch_ctx];
-    for (int l = 0; l < LANES; l++) begin
-      lane_mult_r[l] <= ctx_mult[pctx[1]][l];
+    for (int p = 0; p < DRAIN_PX; p++) begin
+      for (int l = 0; l < LANES; l++) begin
+        lane_mult_r[p][l] <= ctx_mult[pctx[1]][l];
+      end
     end
-    fp_res_en_r <= stage_job[6].post.res_en;
-    keep_r <= stage_job[12].out_mask;
+    fp_res_en_r <= stage_job[FP_ADD_LAT+FP_MUL_LAT].post.res_en;
+    keep_r <= stage_job[13].out_mask;
     pack_fp16_r <= stage_job[LAT-1].fp16;
     pack_pool_r <= stage_job[LAT-1].post.pool;
     pack_pitch_r <= stage_job[LAT-1].out_region.row_pitch;
@@ -308,12 +310,12 @@ module pnp_vpu
       shift_r[p][0] <= ctx_shift[pctx[5]];
       shift_r[p][1] <= shift_r[p][0];
       res_en_r[p] <= stage_job[7].post.res_en;
-      leaky_mult_r[p] <= stage_job[8].post.leaky_mult;
-      leaky_shift_r[p][0] <= stage_job[10].post.leaky_shift;
+      leaky_mult_r[p] <= stage_job[9].post.leaky_mult;
+      leaky_shift_r[p][0] <= stage_job[11].post.leaky_shift;
       leaky_shift_r[p][1] <= leaky_shift_r[p][0];
-      act_r[p] <= stage_job[11].post.act;
-      relu6_max_r[p] <= stage_job[11].post.relu6_max;
-      zp_out_r[p] <= stage_job[12].post.zp_out;
+      act_r[p] <= stage_job[12].post.act;
+      relu6_max_r[p] <= stage_job[12].post.relu6_max;
+      zp_out_r[p] <= stage_job[13].post.zp_out;
     end
   end
 
@@ -327,7 +329,7 @@ module pnp_vpu
           .i_corr(corr_r[l]),
           .i_zp_res(zp_res_r[p]),
           .i_res_mult(res_mult_r[p]),
-          .i_mult(lane_mult_r[l]),
+          .i_mult(lane_mult_r[p][l]),
           .i_res_shift_first(res_shift_r[p][0]),
           .i_res_shift_last(res_shift_r[p][1]),
           .i_shift_first(shift_r[p][0][l]),

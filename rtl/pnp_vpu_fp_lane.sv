@@ -53,7 +53,7 @@ module pnp_vpu_fp_lane
     leaky_r <= i_leaky;
   end
 
-  // Stages 2 to 4: bias, residual scale
+  // Bias in stages 2 to 4, residual scale in stages 2 to 5
   pnp_fp_add u_bias (
       .i_clk(i_clk),
       .i_en (1'b1),
@@ -70,7 +70,7 @@ module pnp_vpu_fp_lane
       .o_prod(res_product)
   );
 
-  // Stages 5 to 7: scale, residual product waits
+  // Stages 5 to 8: scale, residual product waits
   pnp_fp_mul u_scale (
       .i_clk (i_clk),
       .i_en  (1'b1),
@@ -86,7 +86,7 @@ module pnp_vpu_fp_lane
     end
   end
 
-  // Stages 8 to 10: residual add. Without a residual the term is -0, which
+  // Stages 9 to 11: residual add. Without a residual the term is -0, which
   // leaves every value, +0 and -0 included, as it is.
   assign res_term = i_res_en ? res_product_r[FP_ADD_LAT-1] : FP32_NEG_ZERO;
 
@@ -98,7 +98,7 @@ module pnp_vpu_fp_lane
       .o_sum(summed)
   );
 
-  // Stages 11 to 13: leaky slope, value waits
+  // Stages 12 to 15: leaky slope, value waits
   pnp_fp_mul u_leaky (
       .i_clk (i_clk),
       .i_en  (1'b1),
@@ -114,7 +114,7 @@ module pnp_vpu_fp_lane
     end
   end
 
-  // Stage 14: activation, which passes NaN
+  // Stage 16: activation, which passes NaN
   assign t = summed_r[FP_MUL_LAT-1];
   assign t_nan = fp32_is_nan(t);
   assign t_above_zero = !t[31] && t[30:0] != '0 && !t_nan;
@@ -130,7 +130,7 @@ module pnp_vpu_fp_lane
     endcase
   end
 
-  // Stage 15: round to FP16, unused lanes written as zero
+  // Stage 17: round to FP16, unused lanes written as zero
   always_ff @(posedge i_clk) begin
     q_r <= i_keep ? fp32_to_fp16(act_r) : '0;
   end

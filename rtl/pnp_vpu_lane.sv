@@ -62,6 +62,7 @@ module pnp_vpu_lane
   clamp_t res_r[5];
 
   // Residual add, activation and output
+  logic signed [CLAMP_W:0] y_sum_r;
   logic signed [31:0] y_res_r;
   logic signed [32:0] leaky_lo_r;
   logic signed [31:0] leaky_hi_r;
@@ -74,6 +75,7 @@ module pnp_vpu_lane
   logic signed [32:0] out_sum_r;
   logic keep_r;
   logic signed [7:0] q_out_r;
+  logic signed [7:0] q_wait_r;
 
   // Shift right by s - 1 (or not at all for s = 0) and clamp to 34 bits.
   // Values past the clamp saturate to the same int32 limit after the final step.
@@ -158,17 +160,15 @@ module pnp_vpu_lane
     res_r[3] <= res_r[2];
   end
 
-  // Stage 9: residual add
+  // Stages 9 and 10: residual add, then saturation. Without a residual the
+  // term is zero, and a value already in the int32 range passes unchanged.
   always_ff @(posedge i_clk) begin
-    if (i_res_en) begin
-      y_res_r <= sat32((CLAMP_W + 1)'(y_r) + (CLAMP_W + 1)'(res_r[3]));
-    end else begin
-      y_res_r <= y_r;
-    end
+    y_sum_r  <= (CLAMP_W + 1)'(y_r) + (i_res_en ? (CLAMP_W + 1)'(res_r[3]) : '0);
     res_r[4] <= res_r[3];
+    y_res_r  <= sat32(y_sum_r);
   end
 
-  // Stages 10 to 12: leaky slope product and its rounding shift
+  // Stages 11 to 13: leaky slope product and its rounding shift
   always_ff @(posedge i_clk) begin
     leaky_lo_r <= $signed({1'b0, y_res_r[15:0]}) * 33'(i_leaky_mult);
     leaky_hi_r <= 32'($signed(y_res_r[31:16])) * 32'(i_leaky_mult);
@@ -179,7 +179,7 @@ module pnp_vpu_lane
     y_keep_r[2] <= y_keep_r[1];
   end
 
-  // Stage 13: activation
+  // Stage 14: activation
   assign relu  = y_keep_r[2][31] ? 32'sd0 : y_keep_r[2];
   assign leaky = sat32((CLAMP_W + 1)'(round_last(leaky_q_r, i_leaky_shift_last)));
 
@@ -192,13 +192,13 @@ module pnp_vpu_lane
     endcase
   end
 
-  // Stage 14: output zero point
+  // Stage 15: output zero point
   always_ff @(posedge i_clk) begin
     out_sum_r <= 33'(y_act_r) + 33'(i_zp_out);
     keep_r <= i_keep;
   end
 
-  // Stage 15: saturation
+  // Stage 16: saturation
   always_ff @(posedge i_clk) begin
     if (!keep_r) begin
       q_out_r <= '0;
@@ -211,6 +211,11 @@ module pnp_vpu_lane
     end
   end
 
-  assign o_q = q_out_r;
+  // Stage 17: wait for the FP16 lanes, whose multipliers take longer
+  always_ff @(posedge i_clk) begin
+    q_wait_r <= q_out_r;
+  end
+
+  assign o_q = q_wait_r;
 
 endmodule

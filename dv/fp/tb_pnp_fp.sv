@@ -20,6 +20,7 @@ module tb_pnp_fp;
 
   int errors = 0;
   int checked_pairs = 0;
+  int checked_products = 0;
   int checked_norms = 0;
   int checked_halves = 0;
   int checked_widened = 0;
@@ -116,6 +117,7 @@ module tb_pnp_fp;
     logic [15:0] vec_half;
     logic [15:0] got_half;
     int done;
+    int done_products;
     int issued;
     logic [31:0] held_sum;
     logic [31:0] held_product;
@@ -125,7 +127,6 @@ module tb_pnp_fp;
     if (!$value$plusargs("norms=%d", norms)) norms = 200000;
     if (!$value$plusargs("enable_pct=%d", enable_pct)) enable_pct = 80;
     seed = int'($urandom() & 32'h7FFFFFFF);
-    if (FP_ADD_LAT != FP_MUL_LAT) $fatal(1, "the bench drives both pipelines from one queue");
 
     // Write the vectors with the reference
     path = $sformatf("%s/pnp_fp_vectors_%0d.txt", vector_dir, seed);
@@ -149,8 +150,9 @@ module tb_pnp_fp;
     a = '0;
     b = '0;
     done = 0;
+    done_products = 0;
     issued = 0;
-    while (done < pairs) begin
+    while (done < pairs || done_products < pairs) begin
       @(negedge clk);
       enable = ($urandom_range(99) < enable_pct) || issued >= pairs;
       if (enable && issued < pairs) begin
@@ -191,21 +193,30 @@ module tb_pnp_fp;
         errors++;
         if (errors < 20) $display("ERROR: results moved with the enable low");
       end
+      // Each pipeline answers after its own latency
       if (enable && want_sum.size() >= FP_ADD_LAT) begin
         vec_a = want_sum.pop_front();
-        vec_b = want_product.pop_front();
-        if (!same(sum, vec_a)) begin
-          errors++;
-          if (errors < 20) $display("ERROR: pair %0d sum %08x expected %08x", done, sum, vec_a);
-        end
-        if (!same(product, vec_b)) begin
-          errors++;
-          if (errors < 20)
-            $display("ERROR: pair %0d product %08x expected %08x", done, product, vec_b);
+        if (done < pairs) begin
+          if (!same(sum, vec_a)) begin
+            errors++;
+            if (errors < 20) $display("ERROR: pair %0d sum %08x expected %08x", done, sum, vec_a);
+          end
+          checked_pairs++;
         end
         done++;
-        checked_pairs++;
         if (done % 200000 == 0) $display("tb_pnp_fp: %0d pairs checked, %0d errors", done, errors);
+      end
+      if (enable && want_product.size() >= FP_MUL_LAT) begin
+        vec_b = want_product.pop_front();
+        if (done_products < pairs) begin
+          if (!same(product, vec_b)) begin
+            errors++;
+            if (errors < 20)
+              $display("ERROR: pair %0d product %08x expected %08x", done_products, product, vec_b);
+          end
+          checked_products++;
+        end
+        done_products++;
       end
     end
 
@@ -250,9 +261,9 @@ module tb_pnp_fp;
     void'($system($sformatf("rm -f %s", path)));
 
     $display(
-        "tb_pnp_fp: %0d pairs, %0d normalize cases, %0d narrowings and %0d widenings checked, %0d errors",
-        checked_pairs, checked_norms, checked_halves, checked_widened, errors);
-    if (errors == 0 && checked_pairs == pairs && checked_norms == norms && checked_widened == 65536 && pairs > 0) begin
+        "tb_pnp_fp: %0d sums, %0d products, %0d normalize cases, %0d narrowings and %0d widenings checked, %0d errors",
+        checked_pairs, checked_products, checked_norms, checked_halves, checked_widened, errors);
+    if (errors == 0 && checked_pairs == pairs && checked_products == pairs && checked_norms == norms && checked_widened == 65536 && pairs > 0) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");

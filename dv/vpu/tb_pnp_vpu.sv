@@ -74,6 +74,12 @@ module tb_pnp_vpu;
   longint offered_cycles = 0;
   longint accepted_beats = 0;
   bit traffic_on = 1'b0;
+  int min_switches;
+  int last_write_job = 0;
+  int first_beats = 0;
+  int format_switches = 0;
+  int switches_in_flight = 0;
+  bit job_fp16[int];
 
   // Reference state
   pbuf_word_t pbuf[2**PBUF_AW];
@@ -634,6 +640,7 @@ module tb_pnp_vpu;
     fp16_act[int'(j.post.act)]++;
     fp16_pool[int'(j.post.pool)]++;
     fp16_res += int'(j.post.res_en);
+    job_fp16[n] = 1'b1;
     done_q.push_back(j);
   endtask
 
@@ -858,6 +865,7 @@ module tb_pnp_vpu;
     words_per_job[n] = words;
     jobs_made = n + 1;
     written_per_job[n] = 0;
+    job_fp16[n] = 1'b0;
     done_q.push_back(j);
   endtask
 
@@ -946,6 +954,15 @@ module tb_pnp_vpu;
     if (rst_n) begin
       offered_cycles += drain_valid;
       accepted_beats += drain_valid && drain_ready;
+
+      // Count jobs that follow one of the other format while that one is unfinished
+      if (drain_valid && drain_ready && drain.first) begin
+        if (first_beats > 0 && job_fp16[first_beats] != job_fp16[first_beats-1]) begin
+          format_switches++;
+          if (done_idx < first_beats) switches_in_flight++;
+        end
+        first_beats++;
+      end
       for (int w = 0; w < VPU_WR_PORTS; w++) begin
         if (spw_valid[w] && spw_gnt[w]) begin
           automatic int a = int'(spw_addr[w]);
@@ -959,6 +976,14 @@ module tb_pnp_vpu;
           end else begin
             written[a] = 1'b1;
             written_per_job[expect_job[a]]++;
+
+            // Words leave in job order, whatever the format
+            if (expect_job[a] < last_write_job) begin
+              $display("TEST FAILED: word %0d of job %0d written after a word of job %0d", a,
+                       expect_job[a], last_write_job);
+              errors++;
+            end
+            last_write_job = expect_job[a];
             if (spw_data[w] !== expect_word[a]) begin
               errors++;
               if (errors < 10) begin
@@ -1012,6 +1037,7 @@ module tb_pnp_vpu;
       wsum_q = {};
       done_q = {};
       done_idx = jobs_made;
+      first_beats = jobs_made;
 
       // Offer a beat in the first cycle after the reset ends
       traffic_on = 1'b1;
@@ -1032,6 +1058,7 @@ module tb_pnp_vpu;
     if (!$value$plusargs("clear_every=%d", clear_every)) clear_every = 0;
     if (!$value$plusargs("fp16=%d", fp16_pct)) fp16_pct = 0;
     if (!$value$plusargs("vector_dir=%s", vector_dir)) vector_dir = "/tmp";
+    if (!$value$plusargs("min_switches=%d", min_switches)) min_switches = 0;
     run_seed = int'($urandom() & 32'h7FFFFFFF);
     $display(
         "post-processing test: %0d jobs, gaps %0d%%, write grants %0d%%, read grants %0d%%, extreme %0d%%",
@@ -1105,6 +1132,13 @@ module tb_pnp_vpu;
       end
     end
     $display("beats accepted in %0d of %0d offered cycles", accepted_beats, offered_cycles);
+    $display("format changes between jobs: %0d, %0d of them while the earlier job was unfinished",
+             format_switches, switches_in_flight);
+    if (switches_in_flight < min_switches) begin
+      $display("TEST FAILED: fewer than %0d format changes with the earlier job unfinished",
+               min_switches);
+      errors++;
+    end
     $display("step-3 clamps: %0d high, %0d low", sat3_high, sat3_low);
     $display("  bytes that differ without the clamp: %0d high, %0d low", sat3_high_seen,
              sat3_low_seen);
