@@ -740,16 +740,16 @@ module pnp_cmd
     end
   end
 
-  // Gate with the reset input so that no transfer completes in the first reset cycle
-  assign o_apb_pready  = apb_ready_r && i_rst_n;
+  // The top level holds PREADY low in the first reset cycle
+  assign o_apb_pready  = apb_ready_r;
   assign o_apb_pslverr = apb_access && apb_slverr_r;
   assign o_apb_prdata  = apb_prdata_r;
 
   // Assertions
 
   // APB slave
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_apb_pready)
-  else $error("pnp_cmd: PREADY high in reset");
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_apb_pready)
+  else $error("pnp_cmd: PREADY high after a reset edge");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_apb_pslverr |-> i_apb_psel && i_apb_penable && o_apb_pready)
   else $error("pnp_cmd: PSLVERR outside an access phase");

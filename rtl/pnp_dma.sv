@@ -504,6 +504,8 @@ module pnp_dma
   else $error("pnp_dma: store accepted during an abort");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> o_idle)
   else $error("pnp_dma: clear while busy");
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_axi_arvalid && !o_axi_awvalid && !o_axi_wvalid)
+  else $error("pnp_dma: AXI valid high after a reset edge");
 
 endmodule
 

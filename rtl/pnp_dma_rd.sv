@@ -391,8 +391,8 @@ module pnp_dma_rd
   assign o_axi_arid = ar_id_r;
   assign o_axi_araddr = ar_addr_r;
   assign o_axi_arlen = ar_len_r;
-  assign o_axi_arvalid = ar_valid_r && i_axi_rst_n;
-  assign o_axi_rready = i_axi_rst_n;
+  assign o_axi_arvalid = ar_valid_r;
+  assign o_axi_rready = 1'b1;
   assign o_spr_valid = spr_valid_r;
   assign o_spr_addr = spr_addr_r;
   assign o_fetch_beat_valid = fetch_beat_valid_r;

@@ -391,12 +391,12 @@ module pnp_dma_wr
   assign o_axi_awid = AXI_IDW'(aw_slot_r);
   assign o_axi_awaddr = aw_addr_r;
   assign o_axi_awlen = 8'(aw_len_r);
-  assign o_axi_awvalid = aw_valid_r && i_axi_rst_n;
+  assign o_axi_awvalid = aw_valid_r;
   assign o_axi_wdata = w_out_r.data;
   assign o_axi_wstrb = w_out_r.strb;
   assign o_axi_wlast = w_out_r.last;
-  assign o_axi_wvalid = w_out_valid_r && i_axi_rst_n;
-  assign o_axi_bready = i_axi_rst_n;
+  assign o_axi_wvalid = w_out_valid_r;
+  assign o_axi_bready = 1'b1;
   assign o_done_valid = done_valid_r;
   assign o_done_idx = done_idx_r;
   assign o_done_last = done_last_r;

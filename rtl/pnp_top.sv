@@ -5,13 +5,13 @@ module pnp_top
 (
     input logic i_clk,
     input logic i_rst_n,
-    input  logic i_apb_psel,
-    input  logic i_apb_penable,
-    input  logic i_apb_pwrite,
-    input  logic [APB_AW-1:0] i_apb_paddr,
-    input  logic [APB_DW-1:0] i_apb_pwdata,
-    input  logic [APB_DW/8-1:0] i_apb_pstrb,
-    input  logic [2:0] i_apb_pprot,
+    input logic i_apb_psel,
+    input logic i_apb_penable,
+    input logic i_apb_pwrite,
+    input logic [APB_AW-1:0] i_apb_paddr,
+    input logic [APB_DW-1:0] i_apb_pwdata,
+    input logic [APB_DW/8-1:0] i_apb_pstrb,
+    input logic [2:0] i_apb_pprot,
     output logic [APB_DW-1:0] o_apb_prdata,
     output logic o_apb_pready,
     output logic o_apb_pslverr,
@@ -24,15 +24,15 @@ module pnp_top
     output logic [3:0] o_axi_awcache,
     output logic [2:0] o_axi_awprot,
     output logic o_axi_awvalid,
-    input  logic i_axi_awready,
+    input logic i_axi_awready,
     output logic [AXI_DW-1:0] o_axi_wdata,
     output logic [AXI_SW-1:0] o_axi_wstrb,
     output logic o_axi_wlast,
     output logic o_axi_wvalid,
-    input  logic i_axi_wready,
-    input  logic [AXI_IDW-1:0] i_axi_bid,
-    input  logic [1:0] i_axi_bresp,
-    input  logic i_axi_bvalid,
+    input logic i_axi_wready,
+    input logic [AXI_IDW-1:0] i_axi_bid,
+    input logic [1:0] i_axi_bresp,
+    input logic i_axi_bvalid,
     output logic o_axi_bready,
     output logic [AXI_IDW-1:0] o_axi_arid,
     output addr_t o_axi_araddr,
@@ -43,12 +43,12 @@ module pnp_top
     output logic [3:0] o_axi_arcache,
     output logic [2:0] o_axi_arprot,
     output logic o_axi_arvalid,
-    input  logic i_axi_arready,
-    input  logic [AXI_IDW-1:0] i_axi_rid,
-    input  logic [AXI_DW-1:0] i_axi_rdata,
-    input  logic [1:0] i_axi_rresp,
-    input  logic i_axi_rlast,
-    input  logic i_axi_rvalid,
+    input logic i_axi_arready,
+    input logic [AXI_IDW-1:0] i_axi_rid,
+    input logic [AXI_DW-1:0] i_axi_rdata,
+    input logic [1:0] i_axi_rresp,
+    input logic i_axi_rlast,
+    input logic i_axi_rvalid,
     output logic o_axi_rready,
     output logic o_irq_done,
     output logic o_irq_error
@@ -178,7 +178,22 @@ module pnp_top
   job_t vpu_job_done;
   logic vpu_idle;
 
+  logic cmd_apb_pready;
+  logic dma_axi_awvalid;
+  logic dma_axi_wvalid;
+  logic dma_axi_bready;
+  logic dma_axi_arvalid;
+  logic dma_axi_rready;
   logic dp_idle;
+
+  // Hold the port handshakes low while the reset input is low. The gates sit
+  // here, on the reset port itself, and not behind a unit's reset tree.
+  assign o_apb_pready = cmd_apb_pready && i_rst_n;
+  assign o_axi_awvalid = dma_axi_awvalid && i_rst_n;
+  assign o_axi_wvalid = dma_axi_wvalid && i_rst_n;
+  assign o_axi_bready = dma_axi_bready && i_rst_n;
+  assign o_axi_arvalid = dma_axi_arvalid && i_rst_n;
+  assign o_axi_rready = dma_axi_rready && i_rst_n;
 
   assign dp_idle = itx_idle & ktx_idle & mac_idle & acc_idle & vpu_idle;
 
@@ -193,7 +208,7 @@ module pnp_top
       .i_apb_pstrb(i_apb_pstrb),
       .i_apb_pprot(i_apb_pprot),
       .o_apb_prdata(o_apb_prdata),
-      .o_apb_pready(o_apb_pready),
+      .o_apb_pready(cmd_apb_pready),
       .o_apb_pslverr(o_apb_pslverr),
       .o_fetch_valid(cmd_fetch_valid),
       .o_fetch_addr(cmd_fetch_addr),
@@ -296,17 +311,17 @@ module pnp_top
       .o_axi_awlock(o_axi_awlock),
       .o_axi_awcache(o_axi_awcache),
       .o_axi_awprot(o_axi_awprot),
-      .o_axi_awvalid(o_axi_awvalid),
+      .o_axi_awvalid(dma_axi_awvalid),
       .i_axi_awready(i_axi_awready),
       .o_axi_wdata(o_axi_wdata),
       .o_axi_wstrb(o_axi_wstrb),
       .o_axi_wlast(o_axi_wlast),
-      .o_axi_wvalid(o_axi_wvalid),
+      .o_axi_wvalid(dma_axi_wvalid),
       .i_axi_wready(i_axi_wready),
       .i_axi_bid(i_axi_bid),
       .i_axi_bresp(i_axi_bresp),
       .i_axi_bvalid(i_axi_bvalid),
-      .o_axi_bready(o_axi_bready),
+      .o_axi_bready(dma_axi_bready),
       .o_axi_arid(o_axi_arid),
       .o_axi_araddr(o_axi_araddr),
       .o_axi_arlen(o_axi_arlen),
@@ -315,14 +330,14 @@ module pnp_top
       .o_axi_arlock(o_axi_arlock),
       .o_axi_arcache(o_axi_arcache),
       .o_axi_arprot(o_axi_arprot),
-      .o_axi_arvalid(o_axi_arvalid),
+      .o_axi_arvalid(dma_axi_arvalid),
       .i_axi_arready(i_axi_arready),
       .i_axi_rid(i_axi_rid),
       .i_axi_rdata(i_axi_rdata),
       .i_axi_rresp(i_axi_rresp),
       .i_axi_rlast(i_axi_rlast),
       .i_axi_rvalid(i_axi_rvalid),
-      .o_axi_rready(o_axi_rready),
+      .o_axi_rready(dma_axi_rready),
       .i_fetch_valid(cmd_fetch_valid),
       .i_fetch_addr(cmd_fetch_addr),
       .i_fetch_idx(cmd_fetch_idx),
@@ -525,5 +540,12 @@ module pnp_top
       .o_idle(vpu_idle)
   );
 
+  // Port handshakes in reset
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_apb_pready)
+  else $error("pnp_top: PREADY high in reset");
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_axi_awvalid && !o_axi_wvalid && !o_axi_arvalid)
+  else $error("pnp_top: AXI valid high in reset");
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_axi_bready && !o_axi_rready)
+  else $error("pnp_top: AXI ready high in reset");
 
 endmodule

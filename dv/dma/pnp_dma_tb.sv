@@ -110,6 +110,19 @@ module pnp_dma_tb;
   logic stall_ar;
   logic stall_w;
 
+  logic dut_awvalid;
+  logic dut_wvalid;
+  logic dut_bready;
+  logic dut_arvalid;
+  logic dut_rready;
+
+  // Gate the handshakes with the reset, as the top level does
+  assign awvalid = dut_awvalid && rst_n;
+  assign wvalid = dut_wvalid && rst_n;
+  assign bready = dut_bready && rst_n;
+  assign arvalid = dut_arvalid && rst_n;
+  assign rready = dut_rready && rst_n;
+
   pnp_dma u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
@@ -121,17 +134,17 @@ module pnp_dma_tb;
       .o_axi_awlock(awlock),
       .o_axi_awcache(awcache),
       .o_axi_awprot(awprot),
-      .o_axi_awvalid(awvalid),
+      .o_axi_awvalid(dut_awvalid),
       .i_axi_awready(awready),
       .o_axi_wdata(wdata),
       .o_axi_wstrb(wstrb),
       .o_axi_wlast(wlast),
-      .o_axi_wvalid(wvalid),
+      .o_axi_wvalid(dut_wvalid),
       .i_axi_wready(wready),
       .i_axi_bid(bid),
       .i_axi_bresp(bresp),
       .i_axi_bvalid(bvalid),
-      .o_axi_bready(bready),
+      .o_axi_bready(dut_bready),
       .o_axi_arid(arid),
       .o_axi_araddr(araddr),
       .o_axi_arlen(arlen),
@@ -140,14 +153,14 @@ module pnp_dma_tb;
       .o_axi_arlock(arlock),
       .o_axi_arcache(arcache),
       .o_axi_arprot(arprot),
-      .o_axi_arvalid(arvalid),
+      .o_axi_arvalid(dut_arvalid),
       .i_axi_arready(arready),
       .i_axi_rid(rid),
       .i_axi_rdata(rdata),
       .i_axi_rresp(rresp),
       .i_axi_rlast(rlast),
       .i_axi_rvalid(rvalid),
-      .o_axi_rready(rready),
+      .o_axi_rready(dut_rready),
       .i_fetch_valid(fetch_valid),
       .i_fetch_addr(fetch_addr),
       .i_fetch_idx(fetch_idx),
