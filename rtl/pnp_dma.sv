@@ -129,6 +129,8 @@ module pnp_dma
   logic [1:0] la_spw_en;
   spad_addr_t [1:0] la_spw_addr;
   spad_word_t [1:0] la_spw_data;
+  logic la_done_valid;
+  slot_e la_done_slot;
   logic la_idle;
 
   logic st_walk_ready;
@@ -154,6 +156,8 @@ module pnp_dma
   logic [1:0] sa_spw_en;
   spad_addr_t [1:0] sa_spw_addr;
   spad_word_t [1:0] sa_spw_data;
+  logic sa_read_done_valid;
+  slot_e sa_read_done_slot;
   logic sa_idle;
   tag_t wr_task_tag;
   logic wr_task_room;
@@ -194,6 +198,11 @@ module pnp_dma
     cons_idx_r  <= i_cons_idx;
     ring_mask_r <= i_ring_mask;
   end
+
+  logic  load_done_valid_r;
+  slot_e load_done_slot_r;
+  logic  read_done_valid_r;
+  slot_e read_done_slot_r;
 
   // Task intake; an abort admits no new task
   assign o_load_ready = ld_walk_ready && !i_abort;
@@ -308,8 +317,8 @@ module pnp_dma
       .o_pbw_valid(o_pbw_valid),
       .o_pbw_addr(o_pbw_addr),
       .o_pbw_data(o_pbw_data),
-      .o_done_valid(o_load_done_valid),
-      .o_done_slot(o_load_done_slot),
+      .o_done_valid(la_done_valid),
+      .o_done_slot(la_done_slot),
       .o_idle(la_idle)
   );
 
@@ -376,8 +385,8 @@ module pnp_dma
       .o_spw_addr(sa_spw_addr),
       .o_spw_data(sa_spw_data),
       .i_spw_ready(spw_ready[1]),
-      .o_read_done_valid(o_store_read_done_valid),
-      .o_read_done_slot(o_store_read_done_slot),
+      .o_read_done_valid(sa_read_done_valid),
+      .o_read_done_slot(sa_read_done_slot),
       .o_idle(sa_idle)
   );
 
@@ -459,6 +468,29 @@ module pnp_dma
       .i_spw_gnt(i_spw_gnt)
   );
 
+  // Register the slot completions once more at the port, because the
+  // sequencer's scoreboard logic behind them fills its own cycle. A slot is
+  // then released one cycle later, which is always safe.
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      load_done_valid_r <= 1'b0;
+      read_done_valid_r <= 1'b0;
+    end else begin
+      load_done_valid_r <= la_done_valid;
+      read_done_valid_r <= sa_read_done_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    load_done_slot_r <= la_done_slot;
+    read_done_slot_r <= sa_read_done_slot;
+  end
+
+  assign o_load_done_valid = load_done_valid_r;
+  assign o_load_done_slot = load_done_slot_r;
+  assign o_store_read_done_valid = read_done_valid_r;
+  assign o_store_read_done_slot = read_done_slot_r;
+
   // Errors: one queue in arrival order, one report a cycle
   logic err_empty;
   err_t err_out;
@@ -494,7 +526,7 @@ module pnp_dma
   assign o_axi_arprot = 3'b000;
 
   assign o_idle = ld_walk_idle && ld_row_idle && rd_idle && la_idle && st_walk_idle && sr_idle &&
-      sa_idle && wr_idle && spr_idle && err_empty;
+      sa_idle && wr_idle && spr_idle && err_empty && !load_done_valid_r && !read_done_valid_r;
   assign o_stall_ar = o_axi_arvalid && !i_axi_arready;
   assign o_stall_w = o_axi_wvalid && !i_axi_wready;
 
