@@ -124,6 +124,9 @@ module pnp_dma_wr
   logic w_out_load;
   logic [AXI_DW+AXI_SW-1:0] ram_rdata;
   logic w_fire;
+  logic b_valid_r;
+  logic [AXI_IDW-1:0] b_id_r;
+  logic [1:0] b_resp_r;
   logic b_fire;
   logic [SLOT_W-1:0] b_slot;
   logic trk_done;
@@ -190,9 +193,24 @@ module pnp_dma_wr
     end
   end
 
+  // Take each B response into a register first. BREADY is always high, so
+  // the register only delays the slot's release by one cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_axi_rst_n) begin
+      b_valid_r <= 1'b0;
+    end else begin
+      b_valid_r <= i_axi_bvalid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b_id_r   <= i_axi_bid;
+    b_resp_r <= i_axi_bresp;
+  end
+
   // Slot state
-  assign b_fire = i_axi_bvalid && i_axi_rst_n;
-  assign b_slot = i_axi_bid[SLOT_W-1:0];
+  assign b_fire = b_valid_r;
+  assign b_slot = b_id_r[SLOT_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -372,7 +390,7 @@ module pnp_dma_wr
       err_valid_r  <= 1'b0;
     end else begin
       done_valid_r <= trk_done;
-      err_valid_r  <= b_fire && i_axi_bresp[1];
+      err_valid_r  <= b_fire && b_resp_r[1];
     end
   end
 
@@ -382,7 +400,7 @@ module pnp_dma_wr
       done_last_r <= trk_last_r[trk_head];
     end
     if (b_fire) begin
-      err_r.code <= i_axi_bresp[0] ? ERR_WR_DECERR : ERR_WR_SLVERR;
+      err_r.code <= b_resp_r[0] ? ERR_WR_DECERR : ERR_WR_SLVERR;
       err_r.idx  <= slot_idx_r[b_slot];
       err_r.addr <= slot_addr_r[b_slot];
     end
@@ -406,8 +424,8 @@ module pnp_dma_wr
       wq_empty && !w_active_r && wout_empty && !w_out_valid_r && !ram_rd_pending_r;
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> busy_r[b_slot] &&
-                   (i_axi_bid < AXI_IDW'(WR_SLOTS)))
-  else $error("pnp_dma_wr: B response for idle AWID %0h", $sampled(i_axi_bid));
+                   (b_id_r < AXI_IDW'(WR_SLOTS)))
+  else $error("pnp_dma_wr: B response for idle AWID %0h", $sampled(b_id_r));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_take |-> o_slot_avail)
   else $error("pnp_dma_wr: write slot taken while none is free");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_task_push |-> o_task_room)
