@@ -27,6 +27,7 @@ module pnp_itx_fetch
   localparam int unsigned COL_W = 13;
   localparam int unsigned FIRST_ROWS = 4;
   localparam int unsigned FIFO_DEPTH = 2;
+  localparam int unsigned FIFO_CW = $clog2(FIFO_DEPTH) + 1;
   localparam int unsigned BEAT_W = 2;
   localparam int unsigned PACE_W = $clog2(FP_STEP_CYCLES);
 
@@ -43,6 +44,8 @@ module pnp_itx_fetch
   logic pipe_empty;
   logic fifo_empty;
   logic fifo_full;
+  logic [FIFO_CW-1:0] fifo_count;
+  logic step_ready_r;
   step_t head;
 
   // Row stage
@@ -126,8 +129,20 @@ module pnp_itx_fetch
   port_mask_t arrive_reuse;
   shift_t arrive_shift;
 
-  // Accept steps into a two-entry buffer so that ready comes from a register
-  assign o_step_ready = ~fifo_full;
+  // Accept steps into a two-entry buffer. The ready output has a register of
+  // its own, loaded from the buffer's next fill, because the sequencer's
+  // step logic behind it fills its cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_ready_r <= 1'b1;
+    end else if (i_clear) begin
+      step_ready_r <= 1'b1;
+    end else begin
+      step_ready_r <= (fifo_count + FIFO_CW'(fifo_push) - FIFO_CW'(fifo_pop)) != FIFO_CW'(FIFO_DEPTH);
+    end
+  end
+
+  assign o_step_ready = step_ready_r;
   assign fifo_push = i_step_valid & o_step_ready;
 
   pnp_fifo #(
@@ -143,9 +158,7 @@ module pnp_itx_fetch
       .o_data (head),
       .o_empty(fifo_empty),
       .o_full (fifo_full),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_count()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .o_count(fifo_count)
   );
 
   // Hold a step of the other format until the pipeline is empty, so formats never overtake
@@ -514,6 +527,13 @@ module pnp_itx_fetch
     if (mode == MODE_WINO2) return 3'd4;
     return 3'd1;
   endfunction
+
+  // Check that the ready register follows the buffer
+  property p_step_ready;
+    @(posedge i_clk) disable iff (!i_rst_n) o_step_ready == !fifo_full;
+  endproperty
+  a_step_ready :
+  assert property (p_step_ready);
 
   // Check the step handshake
   property p_step_held;
