@@ -116,6 +116,8 @@ module pnp_acc
   logic intx_first;
   logic intx_last;
   logic [JOBQ_AW-1:0] intx_slot;
+  logic drain_fp_r;
+  logic [JOBQ_AW-1:0] drain_slot;
   logic intx_busy;
 
   // Read, add and write back the rows of each step
@@ -403,8 +405,24 @@ module pnp_acc
       .o_busy (intx_busy)
   );
 
+  // Select the drain source by a register of its own, because the output
+  // valids fan out too late to steer every bit. A transform takes rows only
+  // while the other is empty, so the last one offered rows owns the output.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_fp_r <= 1'b0;
+    end else if (i_clear) begin
+      drain_fp_r <= 1'b0;
+    end else if (fpx_valid) begin
+      drain_fp_r <= 1'b1;
+    end else if (intx_valid) begin
+      drain_fp_r <= 1'b0;
+    end
+  end
+
   // Drain beats; an FP16 beat carries one pixel in data[0]
   assign o_drain_valid = intx_out_valid | fpx_out_valid;
+  assign drain_slot = drain_fp_r ? fpx_beat.slot : intx_slot;
 
   always_comb begin
     o_drain.data = intx_data;
@@ -413,8 +431,8 @@ module pnp_acc
     o_drain.quad = intx_quad;
     o_drain.first = intx_first;
     o_drain.last = intx_last;
-    o_drain.job = jobq_r[intx_slot];
-    if (fpx_out_valid) begin
+    o_drain.job = jobq_r[drain_slot];
+    if (drain_fp_r) begin
       o_drain.data = '0;
       for (int l = 0; l < LANES; l++) begin
         o_drain.data[0][l] = ACC_W'(fpx_beat.data[l]);
@@ -424,7 +442,6 @@ module pnp_acc
       o_drain.quad = 1'b0;
       o_drain.first = fpx_beat.first;
       o_drain.last = fpx_beat.last;
-      o_drain.job = jobq_r[fpx_beat.slot];
     end
   end
 
@@ -565,6 +582,13 @@ module pnp_acc
   endproperty
   a_clear_when_idle :
   assert property (p_clear_when_idle);
+
+  property p_drain_source;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    (fpx_out_valid |-> drain_fp_r) and (intx_out_valid |-> !drain_fp_r);
+  endproperty
+  a_drain_source :
+  assert property (p_drain_source);
 `endif
 
 endmodule
