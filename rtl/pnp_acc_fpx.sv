@@ -16,7 +16,7 @@ module pnp_acc_fpx
     output logic         o_busy
 );
 
-  localparam int unsigned STAGES = 4;
+  localparam int unsigned STAGES = 5;
   localparam int unsigned BEAT_W = 4;
 
   drow_t head;
@@ -32,6 +32,10 @@ module pnp_acc_fpx
   logic [TERMS-1:0] term_neg;
   logic [TERMS-1:0][SHIFT_W-1:0] term_shift;
   logic [LANES-1:0][TERMS-1:0][31:0] term;
+  logic [TERMS-1:0] term_valid_r;
+  logic [TERMS-1:0] term_neg_r;
+  logic [TERMS-1:0][SHIFT_W-1:0] term_shift_r;
+  logic [LANES-1:0][TERMS-1:0][31:0] term_r;
   logic load;
 
   logic [STAGES-1:0] valid_r;
@@ -167,15 +171,26 @@ module pnp_acc_fpx
     end
   end
 
+  // Register the picked terms, so that the row selection and the fused sum's
+  // exponent search fall in different cycles
+  always_ff @(posedge i_clk) begin
+    if (enable[0]) begin
+      term_r <= term;
+      term_valid_r <= term_valid;
+      term_neg_r <= term_neg;
+      term_shift_r <= term_shift;
+    end
+  end
+
   // One fused sum per channel
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     pnp_acc_fsum u_fsum (
         .i_clk(i_clk),
-        .i_en(enable),
-        .i_term(term[l]),
-        .i_valid(term_valid),
-        .i_neg(term_neg),
-        .i_shift(term_shift),
+        .i_en(enable[STAGES-1:1]),
+        .i_term(term_r[l]),
+        .i_valid(term_valid_r),
+        .i_neg(term_neg_r),
+        .i_shift(term_shift_r),
         .o_sum(sum[l])
     );
   end
