@@ -89,6 +89,16 @@ Scoreboard
    * - OUT0, OUT1
      - FREE, USER (drain writes), READY (full) after the last drain write of the band, DMA (storing), FREE after the store's last scratchpad read
 
+An IN slot with a band's whole input (the resident order, and the streaming
+order with a kept input) serves every task of the band: the band's first task
+claims it from READY, the later ones find it in USER, and the retire of the
+band's last task frees it. Without a kept input each chunk's input rows have
+their own IN slot, which its one task claims and frees. In the streaming
+order the chunks' weights alternate between WGT0 and WGT1, so the next
+chunk's weights, also those of the next output block's first chunk, load
+while the current chunk computes; balanced chunk sizes keep that load shorter
+than the computation it hides behind.
+
 The parameter halves have their own slots. In the resident order a group's
 parameters are freed after the group's last drain; in the streaming order
 each output block's parameters alternate between the halves and are freed
@@ -100,7 +110,9 @@ band of lookahead, so every wait is on a task that is earlier in another
 queue, and the queues cannot deadlock.
 
 A new layer's first task waits until no queued or running task of an older
-layer uses a region that overlaps one of the new layer's regions. A slot that
+layer uses a region that overlaps one of the new layer's regions. Each
+region's extent is the one that the layer fills, so a kept streaming input
+counts with all its IB planes. A slot that
 is FREE but still has a queued user (for example an OUT slot whose next band
 has not started to drain) counts as in use, so a later layer cannot load into
 a region that an older layer is about to write.

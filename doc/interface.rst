@@ -559,13 +559,13 @@ number in ERR_CODE[15:8]. An invalid descriptor is an error like any other
      - BLOCKS is 0, or above 32 in the resident order
    * - 10
      - REGION_FIT
-     - a region used by the layer, or a scratchpad source or destination tensor, runs past scratchpad word 65,535 (regions are sized for BAND_ROWS as given, even where it exceeds TR)
+     - a region used by the layer, or a scratchpad source or destination tensor, runs past scratchpad word 65,535 (regions are sized for BAND_ROWS as given, even where it exceeds TR, and the IN regions of the streaming order for min(BLOCKS, IB) planes)
    * - 11
      - OVERLAP
      - two regions used by the layer overlap, or a scratchpad source or destination tensor overlaps one of them
    * - 12
      - GROUP_FIT
-     - a weight group or chunk does not fit half the weight buffer (131,072 bytes) or half the parameter buffer (256 records). In the resident order a group holds min(BLOCKS, OB) output blocks, each with IB pair blocks (one in depthwise) and 8 records. In the streaming order a chunk holds min(BLOCKS, IB) pair blocks, and the parameter half holds the 8 records of one output block
+     - a weight group or chunk does not fit half the weight buffer (131,072 bytes) or half the parameter buffer (256 records). In the resident order a group holds min(BLOCKS, OB) output blocks, each with IB pair blocks (one in depthwise) and 8 records. In the streaming order min(BLOCKS, IB) pair blocks are counted for a chunk, which no chunk exceeds, and the parameter half holds the 8 records of one output block
    * - 13
      - PITCH
      - a region's row pitch is below its words per row (also for a region of one row), or its plane pitch below rows times row pitch while it holds more than one plane
@@ -669,7 +669,7 @@ set.
      - Rows
      - Pixels per row
    * - IN
-     - IB (resident); min(BLOCKS, IB) (streaming)
+     - IB (resident); IB with a kept input, else min(BLOCKS, IB) (streaming)
      - band input rows
      - band input columns
    * - RES
@@ -682,6 +682,17 @@ set.
      - ST*TW, halved with pooling
 
 Depthwise layers hold BLOCKS planes in IN as well (resident order).
+
+A streaming layer keeps its input when the IN0 and IN1 regions, each with IB
+planes at the IN plane pitch, end at or below word 65,535 and overlap neither
+each other, nor the layer's RES and OUT regions, nor its scratchpad source or
+destination tensor. The tiler decides this from the descriptor. The checks of
+Descriptor checks use min(BLOCKS, IB) IN planes either way, so the decision
+never makes a descriptor invalid. When IB is at most BLOCKS both shapes are
+the same, and every valid streaming layer keeps its input. A kept input
+holds IB planes in each IN region, and that is the extent seen by the
+cross-layer region wait and the extent that a resident tensor must not
+overlap.
 
 A row pitch of 4 modulo 16 words makes the Winograd and direct windows
 conflict-free across the banks. Other pitches are legal; bank conflicts cost
@@ -773,14 +784,27 @@ block) and, with RES, the residual band of the group's channels are loaded;
 each batch is computed for each output block of the group; then the band's
 output is stored.
 
-In the streaming order (STREAM set) the input blocks are split into chunks of
-BLOCKS blocks. Depthwise layers ignore STREAM and always run in the resident
-order. For each band, batch and output block, each chunk loads its
-weights and the batch's input rows of its input blocks, and the accumulated
-sums carry from chunk to chunk. The band's output, every output block, is
-stored after its last batch. The streaming order places layers whose weights
-or input band do not fit the resident order, at the cost of loading the
-input once per output block.
+In the streaming order (STREAM set) the input blocks are split into
+n = ceil(IB/BLOCKS) chunks of consecutive blocks whose sizes differ by at
+most one. The first IB mod n chunks hold floor(IB/n) + 1 blocks and the
+others floor(IB/n), so IB = 20 with BLOCKS 8 gives chunks of 7, 7 and 6
+blocks. Depthwise layers
+ignore STREAM and always run in the resident order.
+
+With a kept input (see Region shapes) each band first loads its input band,
+every input block, into IN and, with RES, the residual band of every output
+block. For each batch and output block the block's parameter records are
+loaded, then each chunk loads its weights and is computed from the kept
+input, and the accumulated sums carry from chunk to chunk. The input is read
+once per band, and only weights and parameters are loaded per output block.
+
+Without a kept input the order of tasks is the same, but the band loads no
+input; each chunk loads the batch's input rows of its own input blocks
+together with its weights, so the input is read once per output block.
+
+In both cases the band's output, every output block, is stored after its last
+batch. The streaming order places layers whose weights or input band do not
+fit the resident order.
 
 Column strips
 ~~~~~~~~~~~~~
