@@ -303,10 +303,6 @@ module pnp_ktx
   assign o_idle = !rd_busy_r && !(|tag_live_r) && !(|(slot_busy_r & ~slot_ready_r)) && !set_busy
       && !sum_busy && (fp_empty || (fp_out_valid && !fp_ready));
 
-  // The depthwise lane select is not needed: a depthwise set is built whole
-  logic unused_kreq;
-  assign unused_kreq = ^i_kreq.dw_lane;
-
   // Assertions
   a_kreq_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -19,7 +19,8 @@ module pnp_seq_check
     output layer_cfg_t o_cfg
 );
 
-  localparam int unsigned PRODUCTS = 16;
+  localparam int unsigned PRODUCTS = 19;
+  localparam int unsigned DIV_W = 12;
   localparam int unsigned PROD_W = 48;
   localparam int unsigned EXT_W = 34;
   localparam int unsigned SPAD_TOP = 1 << SPAD_AW;
@@ -32,6 +33,8 @@ module pnp_seq_check
     CK_IDLE,
     CK_SIZE,
     CK_TILE,
+    CK_CHUNKS,
+    CK_SPLIT,
     CK_MUL,
     CK_BATCH,
     CK_EXT,
@@ -41,7 +44,7 @@ module pnp_seq_check
   } ck_state_e;
 
   // Product numbers
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     P_IN_PLANES,
     P_IN_ROWS,
     P_RES_PLANES,
@@ -57,7 +60,10 @@ module pnp_seq_check
     P_CHUNK_WORDS,
     P_IN_STRIDE,
     P_RES_STRIDE,
-    P_OUT_STRIDE
+    P_OUT_STRIDE,
+    P_CHUNK_WGT,
+    P_CHUNK_PLANE,
+    P_KEEP_PLANES
   } product_e;
 
   ck_state_e state_r;
@@ -95,13 +101,23 @@ module pnp_seq_check
 
   // Products
   logic [PRODUCTS-1:0][PROD_W-1:0] prod_r;
-  logic [3:0] prod_idx_r;
+  logic [4:0] prod_idx_r;
   logic prod_issued_r;
   logic mul_start;
   logic mul_busy;
   logic [31:0] mul_a;
   logic [15:0] mul_b;
   logic [PROD_W-1:0] mul_p;
+
+  // Balanced chunks: n = ceil(IB/BLOCKS) chunks, the first IB mod n of them one block larger
+  logic [DIV_W-1:0] div_quo_r;
+  logic [DIV_W-1:0] div_rem_r;
+  logic [DIV_W-1:0] div_den_r;
+  logic [3:0] div_cnt_r;
+  logic [DIV_W:0] div_shift;
+  logic [DIV_W-1:0] chunks_r;
+  logic [DIV_W-1:0] chunk_max_r;
+  blk_t chunk_big_r;
 
   // Batch rows by repeated addition
   logic [7:0] batch_rows_r;
@@ -123,6 +139,13 @@ module pnp_seq_check
   logic [EXT_W-1:0] src_last_c;
   logic [EXT_W-1:0] dst_last_c;
   logic [EXT_W-1:0] in_off;
+  logic [EXT_W-1:0] keep_off_c;
+  logic [EXT_W-1:0] keep_off;
+  logic [1:0] keep_past;
+  logic [1:0] keep_past_r;
+  spans_t keep_spans;
+  spans_t keep_spans_r;
+  logic keep_ok;
   logic [EXT_W-1:0] res_off;
   logic [EXT_W-1:0] out_off;
   logic [EXT_W-1:0] src_last;
@@ -182,6 +205,13 @@ module pnp_seq_check
       prod_issued_r <= 1'b0;
       batch_rows_r <= '0;
       batch_sum_r <= '0;
+      div_quo_r <= '0;
+      div_rem_r <= '0;
+      div_den_r <= '0;
+      div_cnt_r <= '0;
+      chunks_r <= '0;
+      chunk_max_r <= '0;
+      chunk_big_r <= '0;
     end else begin
       unique case (state_r)
         CK_IDLE: begin
@@ -247,12 +277,45 @@ module pnp_seq_check
           fail_r[4'(INV_STRIP)] <= desc_r.strip_tiles[0];
           prod_idx_r <= '0;
           prod_issued_r <= 1'b0;
-          state_r <= CK_MUL;
+          div_quo_r <= DIV_W'(ib_r) + DIV_W'(desc_r.blocks) - DIV_W'(1);
+          div_rem_r <= '0;
+          div_den_r <= DIV_W'(desc_r.blocks);
+          div_cnt_r <= '0;
+          state_r <= desc_r.stream ? CK_CHUNKS : CK_MUL;
+        end
+
+        // Chunk count, one quotient bit a cycle
+        CK_CHUNKS: begin
+          div_quo_r <= {div_quo_r[DIV_W-2:0], div_shift >= {1'b0, div_den_r}};
+          div_rem_r <= (div_shift >= {1'b0, div_den_r}) ? DIV_W'(div_shift - {1'b0, div_den_r}) :
+              DIV_W'(div_shift);
+          div_cnt_r <= div_cnt_r + 4'd1;
+          if (div_cnt_r == 4'(DIV_W - 1)) begin
+            div_cnt_r <= '0;
+            state_r   <= CK_SPLIT;
+          end
+          if (div_cnt_r == 4'(DIV_W - 1)) begin
+            chunks_r  <= {div_quo_r[DIV_W-2:0], div_shift >= {1'b0, div_den_r}};
+            div_den_r <= {div_quo_r[DIV_W-2:0], div_shift >= {1'b0, div_den_r}};
+            div_quo_r <= DIV_W'(ib_r);
+            div_rem_r <= '0;
+          end
+        end
+
+        // Blocks per chunk and the number of large chunks
+        CK_SPLIT: begin
+          div_quo_r <= {div_quo_r[DIV_W-2:0], div_shift >= {1'b0, div_den_r}};
+          div_rem_r <= (div_shift >= {1'b0, div_den_r}) ? DIV_W'(div_shift - {1'b0, div_den_r}) :
+              DIV_W'(div_shift);
+          div_cnt_r <= div_cnt_r + 4'd1;
+          if (div_cnt_r == 4'(DIV_W - 1)) state_r <= CK_MUL;
         end
 
         // Products one after another through the serial multiplier; the regions
         // hold one column strip, and the sizes below settle long before the products end
         CK_MUL: begin
+          chunk_max_r <= (div_rem_r != 0) ? div_quo_r + DIV_W'(1) : div_quo_r;
+          chunk_big_r <= BLK_W'((div_rem_r != 0) ? div_rem_r : chunks_r);
           stc_r <= ((desc_r.strip_tiles == 0) || (18'(desc_r.strip_tiles) >= tc_r)) ? tc_r :
               18'(desc_r.strip_tiles);
           in_wpr_r <= desc_r.fp16 ? band_in_cols_r : (band_in_cols_r + 18'd1) >> 1;
@@ -266,8 +329,8 @@ module pnp_seq_check
           end else if (!mul_busy) begin
             prod_r[prod_idx_r] <= mul_p;
             prod_issued_r <= 1'b0;
-            prod_idx_r <= prod_idx_r + 4'd1;
-            if (prod_idx_r == 4'(PRODUCTS - 1)) begin
+            prod_idx_r <= prod_idx_r + 5'd1;
+            if (prod_idx_r == 5'(PRODUCTS - 1)) begin
               batch_rows_r <= '0;
               batch_sum_r <= '0;
               state_r <= CK_BATCH;
@@ -362,20 +425,35 @@ module pnp_seq_check
       end
       P_CHUNK_WORDS: begin
         mul_a = 32'(pair_words_r);
-        mul_b = (desc_r.mode == MODE_DW) ? 16'd1 :
-            ((14'(desc_r.blocks) < ib_r) ? 16'(desc_r.blocks) : 16'(ib_r));
+        mul_b = (14'(desc_r.blocks) < ib_r) ? 16'(desc_r.blocks) : 16'(ib_r);
       end
       P_IN_STRIDE: begin
         mul_a = desc_r.in_plane_pitch;
-        mul_b = 16'(desc_r.blocks);
+        mul_b = desc_r.stream ? 16'(chunk_max_r) : 16'(desc_r.blocks);
+      end
+      P_CHUNK_WGT: begin
+        mul_a = 32'(pair_words_r);
+        mul_b = 16'(chunk_max_r);
+      end
+      P_CHUNK_PLANE: begin
+        mul_a = 32'(desc_r.in_pp);
+        mul_b = 16'(chunk_max_r);
+      end
+      P_KEEP_PLANES: begin
+        mul_a = 32'(desc_r.in_pp);
+        mul_b = 16'(ib_r - 14'd1);
       end
       P_RES_STRIDE: begin
         mul_a = desc_r.res_plane_pitch;
         mul_b = 16'(desc_r.blocks);
       end
-      default: begin
+      P_OUT_STRIDE: begin
         mul_a = desc_r.out_plane_pitch;
         mul_b = 16'(desc_r.blocks);
+      end
+      default: begin
+        mul_a = '0;
+        mul_b = '0;
       end
     endcase
   end
@@ -396,6 +474,9 @@ module pnp_seq_check
       .o_p(mul_p)
   );
 
+  // Restoring division step
+  assign div_shift = {div_rem_r, div_quo_r[DIV_W-1]};
+
   // Batch limits: 64 tiles, 16 in F(4x4), two rows a step with pooled pairs
   assign batch_max = (desc_r.mode == MODE_WINO4) ? 8'd16 : 8'(BATCH_MAX);
   assign batch_step = (stc_r > 18'(BATCH_MAX)) ? 8'd0 :
@@ -404,6 +485,8 @@ module pnp_seq_check
   // Region extents, as offsets of the last word from the base
   assign in_off_c = EXT_W'(prod_r[P_IN_PLANES]) + EXT_W'(prod_r[P_IN_ROWS]) + EXT_W'(in_wpr_r) -
       EXT_W'(1);
+  assign keep_off_c = EXT_W'(prod_r[P_KEEP_PLANES]) + EXT_W'(prod_r[P_IN_ROWS]) +
+      EXT_W'(in_wpr_r) - EXT_W'(1);
   assign res_off_c = EXT_W'(prod_r[P_RES_PLANES]) + EXT_W'(prod_r[P_RES_ROWS]) +
       EXT_W'(res_wpr_r) - EXT_W'(1);
   assign out_off_c = EXT_W'(prod_r[P_OUT_PLANES]) + EXT_W'(prod_r[P_OUT_ROWS]) +
@@ -443,12 +526,20 @@ module pnp_seq_check
     spans[7].used = desc_r.dst_spad;
     spans[7].lo = desc_r.out_addr[19:4];
     spans[7].hi = (dst_last >= EXT_W'(SPAD_TOP * 16)) ? '1 : dst_last[19:4];
+    keep_spans = spans;
+    keep_spans[0] = make_span(1'b1, desc_r.in_base[0], keep_off);
+    keep_spans[1] = make_span(1'b1, desc_r.in_base[1], keep_off);
+    keep_past[0] = runs_past(desc_r.in_base[0], keep_off);
+    keep_past[1] = runs_past(desc_r.in_base[1], keep_off);
   end
 
   // Extents, then spans and fits, each a stage of their own for timing
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       in_off <= '0;
+      keep_off <= '0;
+      keep_spans_r <= '0;
+      keep_past_r <= '0;
       res_off <= '0;
       out_off <= '0;
       src_last <= '0;
@@ -459,12 +550,15 @@ module pnp_seq_check
       pitch_fail_r <= 1'b0;
     end else if (state_r == CK_EXT) begin
       in_off   <= in_off_c;
+      keep_off <= keep_off_c;
       res_off  <= res_off_c;
       out_off  <= out_off_c;
       src_last <= src_last_c;
       dst_last <= dst_last_c;
     end else if (state_r == CK_SPAN) begin
       spans_r <= spans;
+      keep_spans_r <= keep_spans;
+      keep_past_r <= keep_past;
       fit_fail_r <= fit_fail;
       group_fail_r <= group_fail;
       pitch_fail_r <= pitch_fail;
@@ -496,6 +590,17 @@ module pnp_seq_check
         (desc_r.post.res_en && ((18'(desc_r.res_rp) < res_wpr_r) ||
          ((ro_planes_r > 14'd1) &&
           (PROD_W'(desc_r.res_pp) < prod_r[P_RES_ROWS] + PROD_W'(desc_r.res_rp)))));
+  end
+
+  // A streaming input is kept when its IB planes in both IN regions would pass checks 10, 11 and 13
+  always_comb begin
+    keep_ok = desc_r.stream && (keep_past_r == '0) &&
+        ((ib_r == 14'd1) || (PROD_W'(desc_r.in_pp) >= prod_r[P_IN_ROWS] + PROD_W'(desc_r.in_rp)));
+    for (int a = 0; a < 2; a++) begin
+      for (int b = a + 1; b < SPANS; b++) begin
+        keep_ok &= !span_overlap(keep_spans_r[a], keep_spans_r[b]);
+      end
+    end
   end
 
   // First failing check in number order
@@ -565,17 +670,21 @@ module pnp_seq_check
           LANES'((9'd1 << desc_r.out_c[2:0]) - 9'd1);
       cfg_r.band_in_rows <= DIM_W'(band_in_rows_r);
       cfg_r.band_in_cols <= DIM_W'(band_in_cols_r);
-      cfg_r.in_ext <= SPAD_AW'(in_off);
+      cfg_r.in_ext <= keep_ok ? SPAD_AW'(keep_off) : SPAD_AW'(in_off);
       cfg_r.res_ext <= SPAD_AW'(res_off);
       cfg_r.out_ext <= SPAD_AW'(out_off);
       cfg_r.group_wgt_bytes <= 32'(prod_r[P_GROUP_WORDS] << 5);
-      cfg_r.chunk_wgt_bytes <= 32'(prod_r[P_CHUNK_WORDS] << 5);
+      cfg_r.chunk_wgt_bytes <= 32'(prod_r[P_CHUNK_WGT] << 5);
       cfg_r.ob_wgt_bytes <= 32'(prod_r[P_OB_WORDS] << 5);
       cfg_r.group_in_stride <= 32'(prod_r[P_IN_STRIDE]);
       cfg_r.group_res_stride <= 32'(prod_r[P_RES_STRIDE]);
       cfg_r.group_out_stride <= 32'(prod_r[P_OUT_STRIDE]);
       cfg_r.chunk_in_stride <= 32'(prod_r[P_IN_STRIDE]);
-      cfg_r.spans <= spans_r;
+      cfg_r.keep <= keep_ok;
+      cfg_r.chunk_max <= BLK_W'(chunk_max_r);
+      cfg_r.chunk_big <= chunk_big_r;
+      cfg_r.chunk_plane_stride <= SPAD_AW'(prod_r[P_CHUNK_PLANE]);
+      cfg_r.spans <= keep_ok ? keep_spans_r : spans_r;
     end
   end
 

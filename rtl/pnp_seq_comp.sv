@@ -171,7 +171,6 @@ module pnp_seq_comp
     o_kreq.tap = (kc.mode inside {MODE_DIRECT, MODE_DW}) ? k_sub_r : 4'd0;
     o_kreq.round = (kc.mode == MODE_WINO4) ? k_sub_r[1:0] : 2'd0;
     o_kreq.in_mask = (kt.ib0 + k_ib_r + BLK_W'(1) == kc.ib) ? kc.in_mask_last : '1;
-    o_kreq.dw_lane = '0;
     o_kreq.sum_clear = kt.acc_first && (k_ib_r == 0) && (k_sub_r == 0);
     o_kreq.sum_last = kt.acc_last && k_last_pass;
     o_kreq.buffer = tbuf_buf_r[kp_r];

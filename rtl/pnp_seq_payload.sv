@@ -67,6 +67,7 @@ module pnp_seq_payload
     input logic i_chunk_first,
     input addr_t i_chunk_wgt_addr,
     input addr_t i_chunk_in_addr,
+    input spad_addr_t i_chunk_plane,
     output blk_t o_ld_nob,
     output logic o_ld_more,
     output logic o_ld_group_start,
@@ -161,7 +162,6 @@ module pnp_seq_payload
     load = '0;
     load.desc_idx = i_cfg.desc_idx;
     load.fp16 = i_cfg.fp16;
-    load.lane_mask = '1;
     unique case (i_state)
       T_WGT, T_SWGT: begin
         load.kind = TASK_LOAD_WGT;
@@ -245,7 +245,6 @@ module pnp_seq_payload
     store.cols = DIM_W'(i_store_cols);
     store.rows = store_rows;
     store.planes = 11'(i_cfg.stream ? i_cfg.ob : i_nob);
-    store.lane_mask = '1;
     store.sp.base = i_desc.out_base[i_band_half];
     store.sp.row_pitch = i_desc.out_rp;
     store.sp.plane_pitch = i_desc.out_pp;
@@ -278,19 +277,29 @@ module pnp_seq_payload
     task_out.ob = i_ob;
     task_out.res_half = i_band_half;
     task_out.out_half = i_band_half;
-    if (i_state == T_STASK) begin
+    if ((i_state == T_STASK) && i_cfg.keep) begin
+      // Chunk of a kept input: the band's slot, held from its first task to its last
+      task_out.in_row0 = 11'((i_bt_tr << th_log) << i_cfg.stride2);
+      task_out.in_plane = i_chunk_plane;
+      task_out.in_half = i_band_half;
+      task_out.in_first = i_bt_first && (i_ob == 0) && i_chunk_first;
+      task_out.in_last = i_bt_last && i_last_ob_layer && i_last_chunk;
+    end else if (i_state == T_STASK) begin
+      // Chunk with input rows of its own
       task_out.in_row0 = '0;
       task_out.in_plane = i_desc.in_base[i_chunk_half];
+      task_out.in_half = i_chunk_half;
+      task_out.in_first = 1'b1;
+      task_out.in_last = 1'b1;
+    end
+    if (i_state == T_STASK) begin
       task_out.ib0 = i_ib0;
       task_out.nib = i_nib;
       task_out.wgt_word = '0;
       task_out.out_plane = 11'(i_ob);
       task_out.par_word = '0;
-      task_out.in_half = i_chunk_half;
       task_out.wgt_half = i_chunk_half;
       task_out.par_half = i_par_half;
-      task_out.in_first = 1'b1;
-      task_out.in_last = 1'b1;
       task_out.wgt_first = 1'b1;
       task_out.wgt_last = 1'b1;
       task_out.res_first = i_cfg.res_en && i_bt_first && (i_ob == 0) && i_chunk_first;

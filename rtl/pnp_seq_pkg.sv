@@ -72,6 +72,10 @@ package pnp_seq_pkg;
     logic [31:0] group_res_stride;
     logic [31:0] group_out_stride;
     logic [31:0] chunk_in_stride;
+    logic keep;
+    blk_t chunk_max;
+    blk_t chunk_big;
+    spad_addr_t chunk_plane_stride;
     spans_t spans;
   } layer_cfg_t;
 

@@ -85,7 +85,6 @@ module pnp_seq_tiler
   logic [6:0] par_word_r;
   spad_addr_t dw_plane_r;
   addr_t ob_wgt_addr_r;
-  addr_t ob_in_addr_r;
   logic par_half_r;
 
   // Band whose loads go out: the task band, or in the resident order the one after it
@@ -96,12 +95,14 @@ module pnp_seq_tiler
   // Chunk (streaming order)
   blk_t ib0_r;
   blk_t nib_r;
+  blk_t big_left_r;
   logic chunk_half_r;
   logic chunk_first_r;
   addr_t chunk_wgt_addr_r;
   addr_t chunk_in_addr_r;
+  spad_addr_t chunk_plane_r;
+  logic chunk_small;
 
-  logic is_dw;
   logic stop_now;
   logic strip_next;
   logic seg_mode;
@@ -122,15 +123,14 @@ module pnp_seq_tiler
   logic ld_more;
   blk_t ld_nob;
 
-  assign is_dw = (cfg_r.mode == MODE_DW);
-
   // Group, block and chunk limits
   assign nob_next = ((cfg_r.ob - ob0_r) < BLK_W'(cfg_r.blocks)) ? (cfg_r.ob - ob0_r) :
       BLK_W'(cfg_r.blocks);
   assign last_group = (ob0_r + nob_r == cfg_r.ob);
   assign last_ob_group = (ob_off_r + BLK_W'(1) == nob_r);
   assign last_ob_layer = (ob_r + BLK_W'(1) == cfg_r.ob);
-  assign last_chunk = is_dw || (ib0_r + nib_r == cfg_r.ib);
+  assign last_chunk = (ib0_r + nib_r == cfg_r.ib);
+  assign chunk_small = (nib_r != cfg_r.chunk_max);
   assign last_band = (band_tr0_r + band_ntr_r == cfg_r.tr);
 
   // Column strips
@@ -208,10 +208,11 @@ module pnp_seq_tiler
       par_word_r <= '0;
       dw_plane_r <= '0;
       ob_wgt_addr_r <= '0;
-      ob_in_addr_r <= '0;
       par_half_r <= 1'b0;
       ib0_r <= '0;
       nib_r <= '0;
+      big_left_r <= '0;
+      chunk_plane_r <= '0;
       chunk_half_r <= 1'b0;
       chunk_first_r <= 1'b0;
       chunk_wgt_addr_r <= '0;
@@ -286,7 +287,9 @@ module pnp_seq_tiler
           bt_tr_r <= '0;
           bt_tc_r <= '0;
           bt_first_r <= 1'b1;
-          if (cfg_r.stream) begin
+          if (cfg_r.stream && cfg_r.keep) begin
+            state_r <= T_IN;
+          end else if (cfg_r.stream) begin
             state_r <= cfg_r.res_en ? T_RES : T_BATCH;
           end else begin
             ld_next_r <= !ld_prime_r;
@@ -298,6 +301,8 @@ module pnp_seq_tiler
           if (i_load_ready) begin
             if (cfg_r.res_en) begin
               state_r <= T_RES;
+            end else if (cfg_r.stream) begin
+              state_r <= T_BATCH;
             end else begin
               ld_prime_r <= 1'b0;
               ld_next_r <= 1'b1;
@@ -332,7 +337,6 @@ module pnp_seq_tiler
           par_word_r <= '0;
           dw_plane_r <= desc_r.in_base[band_half_r];
           ob_wgt_addr_r <= desc_r.wgt_addr;
-          ob_in_addr_r <= desc_r.in_addr;
           state_r <= cfg_r.stream ? T_SPAR : T_TASK;
         end
 
@@ -362,21 +366,23 @@ module pnp_seq_tiler
           end
         end
 
-        // Streaming order: parameters of one output block
+        // Streaming order: parameters of one output block, then its first chunk
         T_SPAR: begin
           if (i_load_ready) begin
-            ib0_r <= is_dw ? ob_r : '0;
+            ib0_r <= '0;
+            nib_r <= cfg_r.chunk_max;
+            big_left_r <= cfg_r.chunk_big;
             chunk_first_r <= 1'b1;
             chunk_wgt_addr_r <= ob_wgt_addr_r;
-            chunk_in_addr_r <= is_dw ? ob_in_addr_r : desc_r.in_addr;
-            nib_r <= is_dw ? BLK_W'(1) :
-                ((cfg_r.ib < BLK_W'(cfg_r.blocks)) ? cfg_r.ib : BLK_W'(cfg_r.blocks));
+            chunk_in_addr_r <= desc_r.in_addr;
+            chunk_plane_r <= desc_r.in_base[band_half_r];
             state_r <= T_SWGT;
           end
         end
 
+        // A kept input was loaded with the band, so a chunk loads only its weights
         T_SWGT: begin
-          if (i_load_ready) state_r <= T_SIN;
+          if (i_load_ready) state_r <= cfg_r.keep ? T_STASK : T_SIN;
         end
 
         T_SIN: begin
@@ -388,18 +394,22 @@ module pnp_seq_tiler
             chunk_half_r  <= !chunk_half_r;
             chunk_first_r <= 1'b0;
             if (!last_chunk) begin
+              // Step past this chunk: the large chunks come first, one block more than the others
               ib0_r <= ib0_r + nib_r;
-              nib_r <= ((cfg_r.ib - ib0_r - nib_r) < BLK_W'(cfg_r.blocks)) ?
-                  (cfg_r.ib - ib0_r - nib_r) : BLK_W'(cfg_r.blocks);
-              chunk_wgt_addr_r <= chunk_wgt_addr_r + addr_t'(cfg_r.chunk_wgt_bytes);
-              chunk_in_addr_r <= chunk_in_addr_r + addr_t'(cfg_r.chunk_in_stride);
+              nib_r <= (big_left_r > BLK_W'(1)) ? cfg_r.chunk_max : cfg_r.chunk_max - BLK_W'(1);
+              if (big_left_r != 0) big_left_r <= big_left_r - BLK_W'(1);
+              chunk_wgt_addr_r <= chunk_wgt_addr_r + addr_t'(cfg_r.chunk_wgt_bytes) -
+                  (chunk_small ? addr_t'(cfg_r.pair_words) << 5 : '0);
+              chunk_in_addr_r <= chunk_in_addr_r + addr_t'(cfg_r.chunk_in_stride) -
+                  (chunk_small ? addr_t'(desc_r.in_plane_pitch) : '0);
+              chunk_plane_r <= chunk_plane_r + cfg_r.chunk_plane_stride -
+                  (chunk_small ? desc_r.in_pp : '0);
               state_r <= T_SWGT;
             end else begin
               serial_r <= serial_r + 1'b1;
               par_half_r <= !par_half_r;
               ob_r <= ob_r + 1'b1;
               ob_wgt_addr_r <= ob_wgt_addr_r + addr_t'(cfg_r.ob_wgt_bytes);
-              ob_in_addr_r <= ob_in_addr_r + addr_t'(desc_r.in_plane_pitch);
               if (!last_ob_layer) begin
                 state_r <= T_SPAR;
               end else begin
@@ -530,6 +540,7 @@ module pnp_seq_tiler
       .i_chunk_first(chunk_first_r),
       .i_chunk_wgt_addr(chunk_wgt_addr_r),
       .i_chunk_in_addr(chunk_in_addr_r),
+      .i_chunk_plane(chunk_plane_r),
       .o_ld_nob(ld_nob),
       .o_ld_more(ld_more),
       .o_ld_group_start(ld_group_start),

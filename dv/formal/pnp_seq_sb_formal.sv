@@ -131,9 +131,22 @@ module pnp_seq_sb_formal
   assign unused_waits = task_wait_load ^ task_wait_out;
 
 `ifdef FORMAL_COVER
+  // Tasks granted on IN0 while compute holds it, as with a kept input
+  logic [1:0] in0_uses_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || (slot_state[SLOT_IN0] != SLOT_USER)) begin
+      in0_uses_r <= '0;
+    end else if (task_grant && i_task_ready && !i_task_first[0] && !i_task_half[0] &&
+                 (in0_uses_r != 2'd3)) begin
+      in0_uses_r <= in0_uses_r + 2'd1;
+    end
+  end
+
   // Every slot passes through each state, and a load and a task are granted
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !i_clear) begin
+      cover (in0_uses_r == 2'd2 && i_retire_valid && i_retire_last[0] && !i_retire_half[0]);
       cover (slot_state[SLOT_IN1] == SLOT_USER && slot_state[SLOT_OUT1] == SLOT_DMA);
       cover (slot_state[SLOT_WGT0] == SLOT_READY && slot_state[SLOT_PAR1] == SLOT_USER);
       cover (task_grant && i_task_ready && i_task_first == 5'b11111);

@@ -128,6 +128,23 @@ module pnp_seq_sb_props
   logic [SLOTS-1:0] empty;
   assign empty = ~(loading_r | storing_r | filled_r | held_r | full_r);
 
+  // Slots that a granted task continues on and no release frees in the same cycle. A
+  // kept input serves every task of its band this way, so it must stay with compute.
+  logic [SLOTS-1:0] continued_r;
+  logic [SLOTS-1:0] user_slots;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      continued_r <= '0;
+    end else begin
+      continued_r <= (i_task_grant && i_task_ready) ? task_kept & ~released : '0;
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_user
+    assign user_slots[s] = i_slot_state[s] == SLOT_USER;
+  end
+
   // Properties of one expression each
   logic [SLOTS-1:0] one_owner_ok;
   logic [SLOTS-1:0] state_ok;
@@ -138,6 +155,7 @@ module pnp_seq_sb_props
   logic load_progress_ok;
   logic store_progress_ok;
   logic task_progress_ok;
+  logic continue_ok;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     logic [4:0] owners;
@@ -176,9 +194,13 @@ module pnp_seq_sb_props
       (((task_first & ~OUT_MASK & filled_r) | (task_first & OUT_MASK & empty)) == task_first) &&
       ((task_kept & held_r) == task_kept)) || i_task_grant;
 
+  // A task that continues on a slot leaves it with compute
+  assign continue_ok = (continued_r & ~user_slots) == '0;
+
 `ifdef FORMAL
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !i_clear) begin
+      assert (continue_ok);
       assert (one_owner_ok == '1);
       assert (state_ok == '1);
       assert (grant_once_ok);
@@ -209,6 +231,8 @@ module pnp_seq_sb_props
   else $error("pnp_seq_sb_props: store not granted on finished output");
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) task_progress_ok)
   else $error("pnp_seq_sb_props: task not granted with its slots ready");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) continue_ok)
+  else $error("pnp_seq_sb_props: slot left compute while a task continued on it");
 `endif
 
 endmodule

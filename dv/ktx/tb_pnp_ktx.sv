@@ -442,7 +442,6 @@ module tb_pnp_ktx;
     kreq.buffer = todo[0].buffer;
     kreq.fp16 = todo[0].fp16;
     kreq.round = (todo[0].mode == MODE_WINO4) ? 2'(todo[0].round) : 2'($urandom());
-    kreq.dw_lane = 3'($urandom());
   endtask
 
   // Weight buffer model with the fixed read latency

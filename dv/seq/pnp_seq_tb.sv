@@ -35,6 +35,8 @@ module pnp_seq_tb;
     int spad_bytes;
     int region_start;
     int strip;
+    int in_room;
+    int layout;
   } shape_t;
 
   // Sizes derived from the specification
@@ -59,6 +61,9 @@ module pnp_seq_tb;
 
   // Drop, abort and reset tests on an FP16 F(4x4) layer with strips
   int fp_strip;
+
+  // Drop, abort and reset tests with room for a kept input
+  int keep_room;
 
 
   // Device ports
@@ -245,6 +250,67 @@ module pnp_seq_tb;
     return fp16 ? px : (px + 1) / 2;
   endfunction
 
+  // Planes desc_of gives each IN region; with in_room a streaming layer gets room for IB
+  function automatic int in_planes_of(input shape_t sh, input int stream);
+    geo_t g;
+    g = geo_of(sh);
+    if (stream == 0) return (sh.mode == MODE_DW) ? sh.blocks : g.ib;
+    return (sh.in_room != 0 || sh.blocks >= g.ib) ? g.ib : sh.blocks;
+  endfunction
+
+  // Balanced chunks: sizes of the n = ceil(IB/BLOCKS) chunks, larger ones first
+  function automatic int chunk_size(input int ib, input int blocks, input int c);
+    int n;
+    n = (ib + blocks - 1) / blocks;
+    return ib / n + ((c < ib % n) ? 1 : 0);
+  endfunction
+
+  // The kept-input rule of the specification, from the descriptor's fields
+  function automatic int keeps_input(input shape_t sh, input desc_t d);
+    geo_t g;
+    longint lo[8], hi[8];
+    bit used[8];
+    longint ext, bytes;
+    int rows, ro_planes;
+    if (!runs_stream(sh)) return 0;
+    g = geo_of(sh);
+    if (g.ib > 1 && longint'(d.in_pp) < longint'(g.band_in_rows) * d.in_rp) return 0;
+    ext = longint'(g.ib - 1) * d.in_pp + longint'(g.band_in_rows - 1) * d.in_rp +
+        words_of(g.band_in_cols, sh.fp16) - 1;
+    ro_planes = g.ob;
+    rows = sh.band_rows * g.th;
+    for (int k = 0; k < 2; k++) begin
+      used[k] = 1;
+      lo[k] = d.in_base[k];
+      hi[k] = lo[k] + ext;
+      if (hi[k] > 65535) return 0;
+      used[2+k] = sh.res != 0;
+      lo[2+k] = d.res_base[k];
+      hi[2+k] = lo[2+k] + longint'(ro_planes - 1) * d.res_pp + longint'(rows - 1) * d.res_rp +
+          words_of(g.stc * g.tw, sh.fp16) - 1;
+      used[4+k] = 1;
+      lo[4+k] = d.out_base[k];
+      hi[4+k] = lo[4+k] + longint'(ro_planes - 1) * d.out_pp +
+          longint'((sh.pool ? rows / 2 : rows) - 1) * d.out_rp +
+          words_of(sh.pool ? g.stc * g.tw / 2 : g.stc * g.tw, sh.fp16) - 1;
+    end
+    used[6] = sh.src_spad != 0;
+    bytes = longint'(d.in_addr[19:0]);
+    lo[6] = bytes / 16;
+    hi[6] = (bytes + longint'(g.ib - 1) * d.in_plane_pitch + longint'(sh.in_h - 1) * d.in_row_pitch +
+             sh.in_w * (sh.fp16 ? 16 : 8) - 1) / 16;
+    used[7] = sh.dst_spad != 0;
+    bytes = longint'(d.out_addr[19:0]);
+    lo[7] = bytes / 16;
+    hi[7] = (bytes + longint'(g.ob - 1) * d.out_plane_pitch +
+             longint'((sh.pool ? g.ph : g.out_h) - 1) * d.out_row_pitch +
+             words_of(sh.pool ? g.pw : g.out_w, sh.fp16) * 16 - 1) / 16;
+    for (int a = 0; a < 2; a++)
+    for (int b = a + 1; b < 8; b++)
+    if (used[b] && lo[a] <= hi[b] && lo[b] <= hi[a]) return 0;
+    return 1;
+  endfunction
+
   // Descriptor with regions packed one after another from word 0
   function automatic desc_t desc_of(input shape_t sh, input int start);
     desc_t d;
@@ -293,8 +359,7 @@ module pnp_seq_tb;
     d.res_plane_pitch = PLANE_BYTES;
     d.wgt_addr = WGT_ADDR;
     d.par_addr = PAR_ADDR;
-    in_planes = runs_stream(sh) ?
-        ((sh.blocks < g.ib) ? sh.blocks : g.ib) : (sh.mode == MODE_DW ? sh.blocks : g.ib);
+    in_planes = in_planes_of(sh, runs_stream(sh));
     ro_planes = runs_stream(sh) ? g.ob : sh.blocks;
     at = start;
     rp = words_of(g.band_in_cols, sh.fp16);
@@ -322,6 +387,15 @@ module pnp_seq_tb;
     d.out_base[0] = at;
     at += rp * rows * ro_planes;
     d.out_base[1] = at;
+
+    // Layouts that fail one part of the kept-input rule: IN1 whose IB planes run past
+    // the last word, or a plane pitch below the plane size
+    if (sh.layout == 1) begin
+      g = geo_of(sh);
+      d.in_base[1] = 65536 - ((in_planes_of(sh, 0) < sh.blocks ? in_planes_of(sh, 0) : sh.blocks) - 1) *
+          d.in_pp - (g.band_in_rows - 1) * d.in_rp - words_of(g.band_in_cols, sh.fp16);
+    end
+    if (sh.layout == 2) d.in_pp = 1;
     return d;
   endfunction
 
@@ -450,13 +524,14 @@ module pnp_seq_tb;
   task automatic model_layer(input int idx);
     shape_t sh;
     geo_t   g;
-    int ibp, dw, stream, in_cols, in_x0, tc0, sc;
+    int ibp, dw, stream, keep, in_cols, in_x0, tc0, sc;
     sh = shape_of[idx];
     g = geo_of(sh);
     dw = (sh.mode == MODE_DW);
     ibp = dw ? 1 : g.ib;
     // Depthwise layers with STREAM set run one chunk per output block (known issue)
     stream = runs_stream(sh);
+    keep = keeps_input(sh, desc_tab[idx]);
     for (tc0 = 0; tc0 < g.tc_run; tc0 += g.stc) begin
       int last_strip, st_x0, st_cols, w, h;
       sc = min2(g.stc, g.tc - tc0);
@@ -478,7 +553,7 @@ module pnp_seq_tb;
           int ntr, st_y0, st_rows;
           tile_pos_t batches[$][$];
           ntr = min2(sh.band_rows, g.tr - tr0);
-          if (!stream)
+          if (!stream || keep)
             exp_task_q[E_IN].push_back(etask(
                                        idx,
                                        dw ? ob0 : 0,
@@ -502,12 +577,11 @@ module pnp_seq_tb;
                 bt_tr0  = tr0 + batches[n][0].tr;
                 bt_rows = batches[n][batches[n].size()-1].tr - batches[n][0].tr + 1;
                 exp_task_q[E_PAR].push_back(etask(idx, ob, 1, 0, 0, 0, 0, 0));
-                for (int ib0 = (dw ? ob : 0); ib0 < (dw ? ob + 1 : g.ib); ib0 += sh.blocks) begin
+                for (int c = 0, ib0 = 0; ib0 < g.ib; c++) begin
                   int nib;
-                  nib = dw ? 1 : min2(sh.blocks, g.ib - ib0);
-                  exp_task_q[E_WGT].push_back(etask(
-                                              idx, ob * ibp + (dw ? 0 : ib0), nib, 0, 0, 0, 0, 0));
-                  exp_task_q[E_IN].push_back(etask(
+                  nib = chunk_size(g.ib, sh.blocks, c);
+                  exp_task_q[E_WGT].push_back(etask(idx, ob * ibp + ib0, nib, 0, 0, 0, 0, 0));
+                  if (!keep) exp_task_q[E_IN].push_back(etask(
                                              idx,
                                              ib0,
                                              nib,
@@ -517,7 +591,8 @@ module pnp_seq_tb;
                                              (bt_rows * g.th - 1) * g.s + g.k,
                                              0
                                              ));
-                  model_acc(idx, sh, g, ob, ib0, nib, ib0 == (dw ? ob : 0), tr0, tc0, batches[n]);
+                  model_acc(idx, sh, g, ob, ib0, nib, ib0 == 0, tr0, tc0, batches[n]);
+                  ib0 += nib;
                 end
               end
             end
@@ -596,6 +671,8 @@ module pnp_seq_tb;
   int last_stores[int];
   int issued_after_drop;
   longint drop_cycle;
+  int in_loads[int];
+  longint in_blocks[int];
 
   // Take no task during an abort, as the DMA does
   logic load_offer;
@@ -1131,12 +1208,16 @@ module pnp_seq_tb;
           if ((int'(t.y0) + g.p) % (g.s * g.th) != 0) fail("input rows off the tile grid");
           if (int'(t.rows) < g.k || (int'(t.rows) - g.k) % (g.s * g.th) != g.s * g.th - g.s)
             fail("input row count");
-          if (!runs_stream(sh) && (int'(t.y0) + g.p) % (g.s * g.th * sh.band_rows) != 0)
+          if ((!runs_stream(sh) || keeps_input(sh, d)) &&
+              (int'(t.y0) + g.p) % (g.s * g.th * sh.band_rows) != 0)
             fail("input band start");
-          if (!runs_stream(
-                  sh
-              ) && sh.mode != MODE_DW && (t.planes != g.ib || t.ext_addr != d.in_addr))
+          if ((!runs_stream(sh) || keeps_input(sh, d)) && sh.mode != MODE_DW &&
+              (t.planes != g.ib || t.ext_addr != d.in_addr))
             fail("input band planes");
+          if (runs_stream(sh) && !keeps_input(sh, d) && t.planes > sh.blocks)
+            fail("input chunk planes");
+          in_loads[t.desc_idx]++;
+          in_blocks[t.desc_idx] += longint'(t.planes) * t.rows * t.cols;
         end else begin
           half = (t.slot == SLOT_RES1);
           if (t.img_w != g.out_w || t.img_h != g.out_h) fail("residual image size");
@@ -1188,6 +1269,13 @@ module pnp_seq_tb;
         fail("store of a dropped descriptor");
       if (load_valid && load_ready && (abort || load.desc_idx >= drop_idx)) issued_after_drop++;
     end
+  end
+
+  // Tiler held by a full compute queue
+  longint task_wait_cycles;
+  always @(posedge clk) begin
+    if (rst_n && (dut.u_tiler.state_r == pnp_seq_pkg::T_STASK) && !dut.u_tiler.i_task_ready)
+      task_wait_cycles++;
   end
 
   // Stall cycles as the device counts them
@@ -1243,6 +1331,8 @@ module pnp_seq_tb;
       fail($sformatf("layer %0d: %0d pixels or tiles missing, %0d repeated", idx, missing, extra));
     $display("layer %0d checked: mode %0d, %0dx%0d, %0d to %0d channels, %0d tiles", idx, sh.mode,
              g.out_w, g.out_h, sh.in_c, sh.out_c, g.tc * g.tr * g.ob);
+    $display("layer %0d: stream %0d, kept input %0d, %0d input loads of %0d pixel blocks", idx,
+             runs_stream(sh), keeps_input(sh, desc_tab[idx]), in_loads[idx], in_blocks[idx]);
   endtask
 
   function automatic shape_t mk(input int mode, input int in_w, input int in_h, input int in_c,
@@ -1295,6 +1385,7 @@ module pnp_seq_tb;
     model_drained();
     $display("stall cycles: %0d waiting for loads, %0d for an output slot or buffer",
              stall_load_cycles, stall_store_cycles);
+    $display("tiler cycles waiting for the compute queue: %0d", task_wait_cycles);
     if (stall_load_cycles == 0) fail("load stall never rose");
   endtask
 
@@ -1372,6 +1463,115 @@ module pnp_seq_tb;
     sh.stream = 1;
     l.push_back(sh);
     run_layers(l);
+  endtask
+
+  // Streaming order with a kept input: balanced chunks, bands, residual, strips, FP16
+  task automatic test_keep();
+    shape_t l  [$];
+    shape_t sh;
+    sh = mk(MODE_DIRECT, 12, 5, 40, 16, 1, 0, 2, 2);
+    sh.stream = 1;
+    sh.in_room = 1;
+    l.push_back(sh);
+    sh = mk(MODE_WINO2, 9, 9, 160, 24, 1, 0, 2, 8);
+    sh.stream = 1;
+    sh.in_room = 1;
+    l.push_back(sh);
+    sh = mk(MODE_CONV1, 30, 4, 20, 24, 0, 0, 1, 2);
+    sh.stream = 1;
+    sh.res = 1;
+    sh.in_room = 1;
+    l.push_back(sh);
+    sh = mk(MODE_WINO4, 40, 9, 40, 16, 1, 0, 1, 2);
+    sh.stream = 1;
+    sh.fp16 = 1;
+    sh.strip = 4;
+    sh.in_room = 1;
+    l.push_back(sh);
+    sh = mk(MODE_DIRECT, 70, 3, 24, 8, 1, 1, 1, 5);
+    sh.stream = 1;
+    sh.pool = 1;
+    sh.band_rows = 2;
+    l.push_back(sh);
+    sh = mk(MODE_WINO2, 10, 6, 64, 16, 1, 0, 1, 3);
+    sh.stream = 1;
+    l.push_back(sh);
+    foreach (l[n]) if (keeps_input(l[n], desc_of(l[n], 0)) != (n < 5)) fail("kept-input layout");
+    run_layers(l);
+  endtask
+
+  // Layouts at the edge of the kept-input rule, and streaming descriptors the check refuses
+  task automatic test_keep_edge();
+    shape_t l  [$];
+    shape_t sh;
+    desc_t  d;
+    int     idx;
+
+    // IN1 with IB planes would run past the last word
+    sh = mk(MODE_WINO2, 8, 8, 40, 16, 1, 0, 2, 2);
+    sh.stream = 1;
+    sh.in_room = 1;
+    sh.layout = 1;
+    l.push_back(sh);
+
+    // The plane pitch is too small for IB planes, with one plane per chunk
+    sh = mk(MODE_DIRECT, 12, 4, 24, 8, 1, 0, 1, 1);
+    sh.stream = 1;
+    sh.in_room = 1;
+    sh.layout = 2;
+    l.push_back(sh);
+
+    // Room for IB planes, with one input block in each of 1,024 chunks
+    sh = mk(MODE_CONV1, 4, 2, 8192, 8, 0, 0, 1, 1);
+    sh.stream = 1;
+    sh.in_room = 1;
+    l.push_back(sh);
+
+    // Room for IB planes, a chunk of 255 blocks and one of 254
+    sh = mk(MODE_CONV1, 3, 1, 4072, 8, 0, 0, 1, 255);
+    sh.stream = 1;
+    sh.in_room = 1;
+    l.push_back(sh);
+    foreach (l[n]) if (keeps_input(l[n], desc_of(l[n], 0)) != (n >= 2)) fail("kept-input layout");
+    run_layers(l);
+
+    // BLOCKS 0 in the streaming order fails check 9
+    sh = mk(MODE_WINO2, 8, 4, 40, 8, 1, 0, 2, 0);
+    sh.stream = 1;
+    sh.in_room = 1;
+    d = desc_of(sh, 0);
+    idx = 300;
+    shape_of[idx] = sh;
+    desc_tab[idx] = d;
+    send(idx, d);
+    begin
+      longint t0;
+      t0 = cycle;
+      while (!inval_valid && cycle < t0 + 2000) @(posedge clk);
+      if (!inval_valid) fail("STREAM with 0 blocks: check 9 not reported");
+      else if (inval_code != INV_BLOCKS || inval_idx != idx)
+        fail($sformatf("STREAM with 0 blocks: reported as %0d", inval_code));
+      else $display("STREAM with 0 blocks: check 9 reported");
+    end
+    repeat (100) @(posedge clk);
+    if (!idle) fail("not idle after the invalid descriptor");
+  endtask
+
+  // A narrow deep F(2x2) layer with and without room for its input: loads compared
+  task automatic test_keep_deep();
+    shape_t l[$];
+    shape_t sh;
+    int base;
+    sh = mk(MODE_WINO2, 7, 7, 512, 64, 1, 0, 4, 45);
+    sh.stream = 1;
+    l.push_back(sh);
+    sh.in_room = 1;
+    l.push_back(sh);
+    base = done_count;
+    run_layers(l);
+    $display("deep layer 7x7x512 to 64, two chunks of 32: %0d input loads of %0d pixel blocks per-chunk, %0d loads of %0d pixel blocks kept",
+             in_loads[base], in_blocks[base], in_loads[base+1], in_blocks[base+1]);
+    if (in_loads[base+1] != 1 || in_blocks[base+1] != 64 * 10 * 10) fail("kept input loaded more than once");
   endtask
 
   // F(4x4): batches, output blocks, partial tiles, row segments and chunks
@@ -1768,8 +1968,7 @@ module pnp_seq_tb;
     geo_t g;
     int in_planes, ro_planes, rows, total;
     g = geo_of(sh);
-    in_planes = (stream != 0) ? ((sh.blocks < g.ib) ? sh.blocks : g.ib) :
-        (sh.mode == MODE_DW ? sh.blocks : g.ib);
+    in_planes = in_planes_of(sh, stream);
     ro_planes = (stream != 0) ? g.ob : sh.blocks;
     rows = sh.band_rows * g.th;
     total = 2 * in_planes * words_of(g.band_in_cols, sh.fp16) * g.band_in_rows;
@@ -1798,6 +1997,7 @@ module pnp_seq_tb;
       sh.out_c = (sh.mode == MODE_DW) ? sh.in_c : 1 + $urandom % 40;
       sh.res = ($urandom % 4 == 0);
       sh.stream = ($urandom % 3 == 0);
+      sh.in_room = sh.stream && ($urandom % 2 == 0);
       sh.blocks = 1 + $urandom % 4;
       g = geo_of(sh);
       sh.pool = (g.out_w >= 2 && g.out_h >= 2 && $urandom % 3 == 0) ? 1 + $urandom % 2 : 0;
@@ -1834,6 +2034,7 @@ module pnp_seq_tb;
     sh.stream = 1;
     sh.fp16 = 1;
     sh.strip = 4;
+    sh.in_room = keep_room;
     return sh;
   endfunction
 
@@ -1844,6 +2045,7 @@ module pnp_seq_tb;
     a = mk(MODE_DIRECT, 20, 9, 13, 16, 1, 0, 1, 1);
     b = mk(MODE_DIRECT, 12, 5, 40, 16, 1, 0, 1, 2);
     b.stream = 1;
+    b.in_room = keep_room;
     e = mk(MODE_WINO2, 14, 14, 8, 16, 1, 0, 2, 2);
     if (fp_strip) begin
       b = fp_strip_shape();
@@ -1904,6 +2106,7 @@ module pnp_seq_tb;
     a = mk(MODE_DIRECT, 20, 9, 13, 16, 1, 0, 1, 1);
     b = mk(MODE_DIRECT, 12, 5, 40, 16, 1, 0, 1, 2);
     b.stream = 1;
+    b.in_room = keep_room;
     c = mk(MODE_CONV1, 20, 7, 8, 40, 0, 0, 2, 2);
     e = mk(MODE_WINO2, 14, 14, 8, 16, 1, 0, 2, 2);
     if (fp_strip) begin
@@ -1983,6 +2186,7 @@ module pnp_seq_tb;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     quick = $test$plusargs("quick");
     fp_strip = $test$plusargs("fp_strip");
+    keep_room = $test$plusargs("keep");
     if (!$value$plusargs("test=%s", name)) name = "shapes";
     rst_n = 1'b0;
     abort = 1'b0;
@@ -2011,6 +2215,9 @@ module pnp_seq_tb;
       "shapes": test_shapes();
       "pool": test_pool();
       "stream": test_stream();
+      "keep": test_keep();
+      "keep_edge": test_keep_edge();
+      "keep_deep": test_keep_deep();
       "dw_stream": test_dw_stream();
       "invalid": test_invalid();
       "cross": test_cross();
