@@ -63,7 +63,8 @@ and event waits are met. The tiler checks it, then walks the loop nest of the
 interface specification and pushes tasks into four queues:
 
 - loads (DMA read engine): input bands with their padding box, residual
-  bands, weight groups or chunks, parameter records;
+  bands, weight groups or chunks, parameter records, and in the streaming
+  order without a kept input the batch's input rows of each chunk;
 - stores (DMA write engine): the band's output box, clipped to the image;
 - weight requests (kernel transform): one per pass;
 - steps (input transform): one per tile and pass, with idle steps that pad

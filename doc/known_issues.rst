@@ -33,12 +33,12 @@ Weaknesses
      - each row costs the realigner one extra cycle and the burst generator one idle cycle, so boxes of short rows run well below the full read bandwidth. Only the long-box figure is measured, and write bandwidth is not measured.
    * - Descriptors in flight
      - the command processor keeps at most 8 handed-over descriptors that have not completed; the next hand-over waits.
-   * - Unused shared fields
-     - ``dma_task_t.lane_mask`` and ``kreq_t.dw_lane`` have no specified meaning; the DMA and the kernel transform ignore them.
    * - No load lookahead across layers
      - a layer's first band loads only after the previous layer has issued all its tasks, so back-to-back layers leave the array idle at the boundary. No measured case covers this.
    * - Narrow deep INT8 layer
-     - the 7x7, 2,048-to-512-channel F(2x2) layer of design review finding 9 keeps the array busy in 14.5% of its 1,836,916 cycles (``measure_int8_7x7_2048_f2`` in ``make perf``). The DMA read engine is the limit: the array spends nearly all its idle cycles waiting for an input load. The streaming order loads the batch's input rows again for every output block, and each 7-pixel input row is an AXI burst of 2 or 3 beats, so about 127,000 of the layer's 145,553 read bursts are such rows. Each burst holds one of the 16 read slots for the 150-cycle read latency, so the slots and not the bytes set the pace, and an output block takes about 28,300 cycles against 4,096 of compute. The case's chunks of 227 and 29 input blocks add a second loss, because the next output block's weight load waits for its half while the array computes the large chunk (chunks of 128 give 16.2%). The weights alone allow 71.1% busy at the memory model's 80% read ready, and the streaming order's input reload at full bursts allows 42.3%. Reading the rows of a short box as longer bursts, with the gaps dropped by the realigner, would remove most of the bursts. No requirement sets a figure.
+     - the 7x7, 2,048-to-512-channel F(2x2) layer of design review finding 9 kept the array busy in 14.5% of its 1,836,916 cycles (``measure_int8_7x7_2048_f2`` in ``make perf``), measured before the streaming order could keep its input. The DMA read engine was the limit: the streaming order loaded the batch's input rows again for every output block, and each 7-pixel input row is an AXI burst of 2 or 3 beats that holds one of the 16 read slots for the 150-cycle read latency. The chunks of 227 and 29 input blocks added a second loss. The streaming order now keeps the input for the band when both IN regions have room for every input block, and splits the 256 input blocks into two chunks of 128. The case generator still places the streaming IN regions back to back with min(BLOCKS, IB) planes, so this case does not keep its input until the generator leaves room for IB planes; the figure has not been measured again. The weights alone allow 71.1% busy at the memory model's 80% read ready. No requirement sets a figure.
+   * - Kept input at band boundaries
+     - with a kept input, the load of the next band's input is queued only after the tiler has queued every task of the current band, and the tiler runs about six tasks ahead of compute. A band input that takes longer to load than those tasks take to compute leaves the array idle at each band boundary. Layers of one band (such as 7x7 and 14x14 deep layers with BAND_ROWS covering the image) are not affected. No measured case covers this.
    * - First F(4x4) tile of a pass
      - it reads 36 scratchpad words, which fit the four cycles of an FP16 step only at a row pitch of 4 modulo 16 with every request granted. Other pitches, or grants lost to the DMA, stall the array. FP16 stride-2 direct windows put 16 words on 8 banks and need two of the step's four cycles.
    * - Late weight requests in FP16
@@ -91,9 +91,7 @@ Verification limits
    * - Coverage counting
      - hits made while reset is asserted count. Verilator counts no continuous assignment as a line, and never counts a branch or line whose body is a ``return`` inside a function, whatever calls the function, so branch points of ``pnp_itx_fetch``, ``pnp_vpu_lane`` and ``pnp_vpu_pool`` and three lines of ``pnp_seq_comp`` show as missed although the cases take them. ``pnp_ktx_csa.sv`` line 43 tests a parameter that is true in every instance.
    * - Tiler wait for the compute queue
-     - no case makes the tiler wait in T_STASK (``pnp_seq_tiler.sv``), because in the streaming order the compute queue never fills. A streaming case in which compute falls behind the loads would reach it.
-   * - Depthwise arms of the streaming order
-     - depthwise layers now run in the resident order whatever STREAM says, so the depthwise arms of the tiler's streaming states (``T_SPAR``, ``last_chunk``) and of the payloads can no longer be reached; coverage shows them as missed branches. They are still in the RTL and should be removed.
+     - with a kept input a chunk queues only its weight load, so the compute queue can fill, and the tiler waits in T_STASK (``pnp_seq_tiler.sv``) in the sequencer's unit tests ``seq_keep`` and ``seq_keep_edge``, which print the waiting cycles. The top-level cases were not checked for it. Their case generator places the streaming IN regions back to back with min(BLOCKS, IB) planes, so a top-level layer of several chunks keeps its input only where the alignment gap between the regions happens to leave room (see Narrow deep INT8 layer).
    * - Accuracy from RTL runs
      - the testbench has no memory dump, so the RTL figure of ``make accuracy`` reads the output bytes of top-level runs that passed the bit-exact check against the model. A run that fails gives no figure and fails the target.
    * - Cases the script cannot target
