@@ -684,9 +684,12 @@ set.
 Depthwise layers hold BLOCKS planes in IN as well (resident order).
 
 A streaming layer keeps its input when the IN0 and IN1 regions, each with IB
-planes at the IN plane pitch, end at or below word 65,535 and overlap neither
-each other, nor the layer's RES and OUT regions, nor its scratchpad source or
-destination tensor. The tiler decides this from the descriptor. The checks of
+planes at the IN plane pitch, would pass the REGION_FIT, OVERLAP and PITCH
+checks: both end at or below word 65,535, they overlap neither each other,
+nor the layer's RES and OUT regions, nor its scratchpad source or
+destination tensor, and with IB above one the IN plane pitch is at least
+the band input rows times the IN row pitch. The tiler decides this from the
+descriptor. The checks of
 Descriptor checks use min(BLOCKS, IB) IN planes either way, so the decision
 never makes a descriptor invalid. When IB is at most BLOCKS both shapes are
 the same, and every valid streaming layer keeps its input. A kept input
@@ -788,8 +791,8 @@ In the streaming order (STREAM set) the input blocks are split into
 n = ceil(IB/BLOCKS) chunks of consecutive blocks whose sizes differ by at
 most one. The first IB mod n chunks hold floor(IB/n) + 1 blocks and the
 others floor(IB/n), so IB = 20 with BLOCKS 8 gives chunks of 7, 7 and 6
-blocks. Depthwise layers
-ignore STREAM and always run in the resident order.
+blocks. Depthwise layers ignore STREAM and always run in the resident
+order.
 
 With a kept input (see Region shapes) each band first loads its input band,
 every input block, into IN and, with RES, the residual band of every output
