@@ -1557,21 +1557,27 @@ module pnp_seq_tb;
     if (!idle) fail("not idle after the invalid descriptor");
   endtask
 
-  // A narrow deep F(2x2) layer with and without room for its input: loads compared
+  // A narrow deep F(2x2) layer with and without room for its input: loads compared.
+  // With +wide it is the 7x7, 2,048-to-512 layer, chunks of 128 from BLOCKS 227.
   task automatic test_keep_deep();
     shape_t l[$];
     shape_t sh;
     int base;
-    sh = mk(MODE_WINO2, 7, 7, 512, 64, 1, 0, 4, 45);
+    int wide;
+    wide = $test$plusargs("wide");
+    sh = wide ? mk(MODE_WINO2, 7, 7, 2048, 512, 1, 0, 4, 227) :
+        mk(MODE_WINO2, 7, 7, 512, 64, 1, 0, 4, 45);
     sh.stream = 1;
     l.push_back(sh);
     sh.in_room = 1;
     l.push_back(sh);
     base = done_count;
     run_layers(l);
-    $display("deep layer 7x7x512 to 64, two chunks of 32: %0d input loads of %0d pixel blocks per-chunk, %0d loads of %0d pixel blocks kept",
-             in_loads[base], in_blocks[base], in_loads[base+1], in_blocks[base+1]);
-    if (in_loads[base+1] != 1 || in_blocks[base+1] != 64 * 10 * 10) fail("kept input loaded more than once");
+    $display("deep layer 7x7x%0d to %0d, two chunks of %0d: %0d input loads of %0d pixel blocks per chunk, %0d loads of %0d pixel blocks kept",
+             sh.in_c, sh.out_c, sh.in_c / 16, in_loads[base], in_blocks[base], in_loads[base+1],
+             in_blocks[base+1]);
+    if (in_loads[base+1] != 1 || in_blocks[base+1] != sh.in_c / 8 * 10 * 10)
+      fail("kept input loaded more than once");
   endtask
 
   // F(4x4): batches, output blocks, partial tiles, row segments and chunks
