@@ -63,7 +63,7 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Per unit in the full-size run
      - cells, area in um2 and worst slack in ps, including the paths that cross the unit's ports: cmd 6,408, 907, +3.4; dma 68,926, 13,817, +8.9; spad 75,832, 452,565, +3.6; seq 45,008, 6,858, +4.6; itx 191,768, 25,990, +11.9; ktx 311,877, 41,662, +12.1; mac 995,320, 134,106, +57.2; acc 413,905, 95,324, -0.5; vpu 430,073, 62,781, +17.8.
    * - Unit synthesis (``make synth-units``)
-     - each unit alone has positive slack in its last run: cmd 15.2 ps, dma 12.8 ps, seq 2.4 ps, itx 5.0 ps, ktx 15.0 ps, mac 13.5 ps, acc 30.8 ps, vpu 13.3 ps, and the FP library's adder 21.6 ps and rounding stage 13.0 ps. The FP library's multiplier was not run alone again after its first stage was split. These margins are thin and listed so that later changes watch them; the synthesis tool spends spare time on area, so its slack is always near zero, and the same RTL gave between +1.8 and +45 ps for the post-processing in different runs.
+     - each unit alone has positive slack in its last run: cmd 15.2 ps, dma 12.8 ps, seq 10.9 ps (46,848 cells), itx 5.0 ps, ktx 15.0 ps, mac 13.5 ps, acc 30.8 ps, vpu 13.3 ps, and the FP library's adder 21.6 ps and rounding stage 13.0 ps. The FP library's multiplier was not run alone again after its first stage was split. These margins are thin and listed so that later changes watch them; the synthesis tool spends spare time on area, so its slack is always near zero, and the same RTL gave between +1.8 and +45 ps for the post-processing in different runs.
    * - Layout (``make pnr``)
      - cmd, itx, seq, ktx, mac and acc route with no router DRC violation and positive setup and hold slack at both corners. The accumulator (422,049 cells after synthesis, 160 macros, 51% utilization at the finish) has setup 80.9 ps and hold 7.4 ps at the slow corner, setup 893.6 ps and hold 5.6 ps at the fast corner, after 26 minutes and 7.2 GB, and ``make equiv`` proves its routed netlist equal to the RTL. The MAC array was not laid out whole: scaled from the accumulator it would take about an hour and 16 GB, and the module has no parameter for a smaller array, so one position group (``pnp_mac_group``, one of 16, 61,558 cells) was laid out instead and passes (setup 246.9 ps and hold 27.9 ps at the slow corner, 1,333.5 ps and 14.0 ps at the fast corner) with its equivalence proved. Alone, the group gives its control inputs the ordinary port budget, so the nets that fan out from the array's control to all 16 groups are not timed by that layout. The itx and ktx layouts predate the FP16 datapath and were not rerun. dma ends with about 1,140 router DRC violations, nearly all on M4 in front of the pin edges of four of its 13 register-file macros, where an M5 power-strap pair of the core grid runs 0.3 to 2 um from the pins; a larger macro halo (5 um) did not help, because the straps cross it. spad stops at global route with congestion (288 macros at 45% utilization). vpu was not laid out, and the design was not laid out whole.
    * - Netlist simulation
