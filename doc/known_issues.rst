@@ -91,7 +91,7 @@ Verification limits
    * - Coverage counting
      - hits made while reset is asserted count. Verilator counts no continuous assignment as a line, and never counts a branch or line whose body is a ``return`` inside a function, whatever calls the function, so branch points of ``pnp_itx_fetch``, ``pnp_vpu_lane`` and ``pnp_vpu_pool`` and three lines of ``pnp_seq_comp`` show as missed although the cases take them. ``pnp_ktx_csa.sv`` line 43 tests a parameter that is true in every instance.
    * - Tiler wait for the compute queue
-     - with a kept input a chunk queues only its weight load, so the compute queue can fill, and the tiler waits in T_STASK (``pnp_seq_tiler.sv``) in the sequencer's unit tests ``seq_keep`` and ``seq_keep_edge``, which print the waiting cycles. The top-level cases were not checked for it. Their case generator places the streaming IN regions back to back with min(BLOCKS, IB) planes, so a top-level layer of several chunks keeps its input only where the alignment gap between the regions happens to leave room (see Narrow deep INT8 layer).
+     - with a kept input a chunk queues only its weight load, so the compute queue fills when compute falls behind, and the tiler waits in T_STASK (``pnp_seq_tiler.sv``). The sequencer's unit tests ``seq_keep`` and ``seq_keep_edge`` print the waiting cycles. At the top level a probe bound into the tiler, outside the suite, counted 420 to 4,518 waiting cycles in the streaming cases with a kept input and several chunks (``stream_keep_balanced``, ``stream_compute_behind_keep`` and others); no cover point counts it.
    * - Accuracy from RTL runs
      - the testbench has no memory dump, so the RTL figure of ``make accuracy`` reads the output bytes of top-level runs that passed the bit-exact check against the model. A run that fails gives no figure and fails the target.
    * - Cases the script cannot target
