@@ -2,7 +2,9 @@
 
 module pnp_fp_add
   import pnp_fp_pkg::*;
-(
+#(
+    parameter bit SPLIT_ROUND = 1'b0
+) (
     input  logic        i_clk,
     input  logic        i_en,
     input  logic [31:0] i_a,
@@ -51,9 +53,6 @@ module pnp_fp_add
   logic s2_sign_r;
   kind_e s2_kind_r;
   logic s2_kind_sign_r;
-
-  logic [31:0] rounded;
-  logic [31:0] s3_sum_r;
 
   // Classify the operands
   assign a_nan = fp32_is_nan(i_a);
@@ -115,27 +114,58 @@ module pnp_fp_add
     end
   end
 
-  // Normalize and round
-  pnp_fp_norm #(
-      .W (28),
-      .EW(10)
-  ) u_norm (
-      .i_sign(s2_sign_r),
-      .i_mag (s2_sum_r),
-      .i_exp (s2_exp_r),
-      .o_fp32(rounded)
-  );
+  // Normalize and round, in one stage or in a stage each (FP_ADD_SPLIT_LAT)
+  if (!SPLIT_ROUND) begin : g_one_stage
+    logic [31:0] rounded;
+    logic [31:0] s3_sum_r;
 
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      case (s2_kind_r)
-        KIND_NAN: s3_sum_r <= FP32_QNAN;
-        KIND_INF: s3_sum_r <= {s2_kind_sign_r, 31'h7F800000};
-        default:  s3_sum_r <= rounded;
-      endcase
+    pnp_fp_norm #(
+        .W (28),
+        .EW(10)
+    ) u_norm (
+        .i_sign(s2_sign_r),
+        .i_mag (s2_sum_r),
+        .i_exp (s2_exp_r),
+        .o_fp32(rounded)
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        case (s2_kind_r)
+          KIND_NAN: s3_sum_r <= FP32_QNAN;
+          KIND_INF: s3_sum_r <= {s2_kind_sign_r, 31'h7F800000};
+          default:  s3_sum_r <= rounded;
+        endcase
+      end
     end
-  end
 
-  assign o_sum = s3_sum_r;
+    assign o_sum = s3_sum_r;
+  end else begin : g_two_stages
+    fp32_unrounded_t s3_value_r;
+    kind_e s3_kind_r;
+    logic s3_kind_sign_r;
+    logic [31:0] s4_sum_r;
+
+    // Place the sum in the top bits of the normalize step's magnitude
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        s3_value_r <= fp32_normalize(s2_sign_r, {s2_sum_r, 20'd0}, s2_exp_r - 10'sd20);
+        s3_kind_r <= s2_kind_r;
+        s3_kind_sign_r <= s2_kind_sign_r;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        case (s3_kind_r)
+          KIND_NAN: s4_sum_r <= FP32_QNAN;
+          KIND_INF: s4_sum_r <= {s3_kind_sign_r, 31'h7F800000};
+          default:  s4_sum_r <= fp32_round(s3_value_r);
+        endcase
+      end
+    end
+
+    assign o_sum = s4_sum_r;
+  end
 
 endmodule

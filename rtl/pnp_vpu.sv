@@ -36,7 +36,7 @@ module pnp_vpu
     output logic o_idle
 );
 
-  localparam int unsigned LAT = 17;
+  localparam int unsigned LAT = 19;
 
   typedef logic signed [7:0] byte_t;
   typedef byte_t [LANES-1:0] pixel_t;
@@ -136,7 +136,7 @@ module pnp_vpu
   job_t stage_job[LAT+1];
 
   // Both lane kinds end at stage LAT
-  if (LAT != 3 + 2 * FP_ADD_LAT + 2 * FP_MUL_LAT) begin : g_lat_check
+  if (LAT != 3 + 2 * FP_ADD_SPLIT_LAT + 2 * FP_MUL_LAT) begin : g_lat_check
     $error("FP16 lane stages do not add up to LAT");
   end
 
@@ -293,7 +293,7 @@ module pnp_vpu
         lane_mult_r[p][l] <= ctx_mult[pctx[1]][l];
       end
     end
-    fp_res_en_r <= stage_job[FP_ADD_LAT+FP_MUL_LAT].post.res_en;
+    fp_res_en_r <= stage_job[FP_ADD_SPLIT_LAT+FP_MUL_LAT].post.res_en;
     keep_r <= stage_job[13].out_mask;
     pack_fp16_r <= stage_job[LAT-1].fp16;
     pack_pool_r <= stage_job[LAT-1].post.pool;
@@ -355,9 +355,9 @@ module pnp_vpu
         .i_bias(ctx_bias[pctx[0]][l]),
         .i_res(lane_res16[l]),
         .i_res_scale(stage_job[0].post.fp_res_scale),
-        .i_scale(ctx_mult[pctx[FP_ADD_LAT]][l]),
+        .i_scale(ctx_mult[pctx[FP_ADD_SPLIT_LAT]][l]),
         .i_res_en(fp_res_en_r),
-        .i_leaky(stage_job[2*FP_ADD_LAT+FP_MUL_LAT].post.fp_leaky),
+        .i_leaky(stage_job[2*FP_ADD_SPLIT_LAT+FP_MUL_LAT].post.fp_leaky),
         .i_act(stage_job[LAT-2].post.act),
         .i_keep(stage_job[LAT-1].out_mask[l]),
         .o_q(lane_q16[l])

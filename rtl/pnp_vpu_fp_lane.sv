@@ -28,7 +28,7 @@ module pnp_vpu_fp_lane
   logic [31:0] leaky_r;
   logic [31:0] biased;
   logic [31:0] res_product;
-  logic [31:0] res_product_r[FP_ADD_LAT];
+  logic [31:0] res_product_r[FP_ADD_SPLIT_LAT];
   logic [31:0] scaled;
   logic [31:0] res_term;
   logic [31:0] summed;
@@ -53,8 +53,10 @@ module pnp_vpu_fp_lane
     leaky_r <= i_leaky;
   end
 
-  // Bias in stages 2 to 4, residual scale in stages 2 to 5
-  pnp_fp_add u_bias (
+  // Stages 2 to 5: bias, residual scale
+  pnp_fp_add #(
+      .SPLIT_ROUND(1'b1)
+  ) u_bias (
       .i_clk(i_clk),
       .i_en (1'b1),
       .i_a  (y_r),
@@ -70,7 +72,7 @@ module pnp_vpu_fp_lane
       .o_prod(res_product)
   );
 
-  // Stages 5 to 8: scale, residual product waits
+  // Stages 6 to 9: scale, residual product waits
   pnp_fp_mul u_scale (
       .i_clk (i_clk),
       .i_en  (1'b1),
@@ -81,16 +83,18 @@ module pnp_vpu_fp_lane
 
   always_ff @(posedge i_clk) begin
     res_product_r[0] <= res_product;
-    for (int k = 1; k < FP_ADD_LAT; k++) begin
+    for (int k = 1; k < FP_ADD_SPLIT_LAT; k++) begin
       res_product_r[k] <= res_product_r[k-1];
     end
   end
 
-  // Stages 9 to 11: residual add. Without a residual the term is -0, which
+  // Stages 10 to 13: residual add. Without a residual the term is -0, which
   // leaves every value, +0 and -0 included, as it is.
-  assign res_term = i_res_en ? res_product_r[FP_ADD_LAT-1] : FP32_NEG_ZERO;
+  assign res_term = i_res_en ? res_product_r[FP_ADD_SPLIT_LAT-1] : FP32_NEG_ZERO;
 
-  pnp_fp_add u_res_add (
+  pnp_fp_add #(
+      .SPLIT_ROUND(1'b1)
+  ) u_res_add (
       .i_clk(i_clk),
       .i_en (1'b1),
       .i_a  (scaled),
@@ -98,7 +102,7 @@ module pnp_vpu_fp_lane
       .o_sum(summed)
   );
 
-  // Stages 12 to 15: leaky slope, value waits
+  // Stages 14 to 17: leaky slope, value waits
   pnp_fp_mul u_leaky (
       .i_clk (i_clk),
       .i_en  (1'b1),
@@ -114,7 +118,7 @@ module pnp_vpu_fp_lane
     end
   end
 
-  // Stage 16: activation, which passes NaN
+  // Stage 18: activation, which passes NaN
   assign t = summed_r[FP_MUL_LAT-1];
   assign t_nan = fp32_is_nan(t);
   assign t_above_zero = !t[31] && t[30:0] != '0 && !t_nan;
@@ -130,7 +134,7 @@ module pnp_vpu_fp_lane
     endcase
   end
 
-  // Stage 17: round to FP16, unused lanes written as zero
+  // Stage 19: round to FP16, unused lanes written as zero
   always_ff @(posedge i_clk) begin
     q_r <= i_keep ? fp32_to_fp16(act_r) : '0;
   end

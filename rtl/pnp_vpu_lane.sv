@@ -75,7 +75,7 @@ module pnp_vpu_lane
   logic signed [32:0] out_sum_r;
   logic keep_r;
   logic signed [7:0] q_out_r;
-  logic signed [7:0] q_wait_r;
+  logic signed [7:0] q_wait_r[3];
 
   // Shift right by s - 1 (or not at all for s = 0) and clamp to 34 bits.
   // Values past the clamp saturate to the same int32 limit after the final step.
@@ -211,11 +211,13 @@ module pnp_vpu_lane
     end
   end
 
-  // Stage 17: wait for the FP16 lanes, whose multipliers take longer
+  // Stages 17 to 19: wait for the FP16 lanes, whose adders and multipliers take longer
   always_ff @(posedge i_clk) begin
-    q_wait_r <= q_out_r;
+    q_wait_r[0] <= q_out_r;
+    q_wait_r[1] <= q_wait_r[0];
+    q_wait_r[2] <= q_wait_r[1];
   end
 
-  assign o_q = q_wait_r;
+  assign o_q = q_wait_r[2];
 
 endmodule

@@ -5,7 +5,7 @@ module pnp_vpu_pool
   import pnp_fp_pkg::*;
 #(
     localparam int unsigned X_W = 13,
-    localparam int unsigned LAT = 2 + 2 * FP_ADD_LAT
+    localparam int unsigned LAT = 2 + 2 * FP_ADD_SPLIT_LAT
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -141,7 +141,9 @@ module pnp_vpu_pool
 
   // Pair sums, then the sum of both rows, each rounded to FP32
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    pnp_fp_add u_pair (
+    pnp_fp_add #(
+        .SPLIT_ROUND(1'b1)
+    ) u_pair (
         .i_clk(i_clk),
         .i_en (1'b1),
         .i_a  (left_r[l]),
@@ -149,7 +151,9 @@ module pnp_vpu_pool
         .o_sum(pair_sum[l])
     );
 
-    pnp_fp_add u_total (
+    pnp_fp_add #(
+        .SPLIT_ROUND(1'b1)
+    ) u_total (
         .i_clk(i_clk),
         .i_en (1'b1),
         .i_a  (top_sum_r[l]),
@@ -162,7 +166,7 @@ module pnp_vpu_pool
 
   // The top pair's sum waits for the bottom pair's
   always_ff @(posedge i_clk) begin
-    if (take_c_r[1+FP_ADD_LAT]) begin
+    if (take_c_r[1+FP_ADD_SPLIT_LAT]) begin
       top_sum_r <= pair_sum;
     end
   end

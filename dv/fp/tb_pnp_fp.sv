@@ -12,6 +12,7 @@ module tb_pnp_fp;
   logic [31:0] b;
   logic [31:0] sum;
   logic [31:0] product;
+  logic [31:0] split_sum;
 
   logic norm_sign[SHAPES];
   logic [63:0] norm_mag[SHAPES];
@@ -21,6 +22,7 @@ module tb_pnp_fp;
   int errors = 0;
   int checked_pairs = 0;
   int checked_products = 0;
+  int checked_split = 0;
   int checked_norms = 0;
   int checked_halves = 0;
   int checked_widened = 0;
@@ -42,6 +44,16 @@ module tb_pnp_fp;
       .i_a  (a),
       .i_b  (b),
       .o_sum(sum)
+  );
+
+  pnp_fp_add #(
+      .SPLIT_ROUND(1'b1)
+  ) u_add_split (
+      .i_clk(clk),
+      .i_en (enable),
+      .i_a  (a),
+      .i_b  (b),
+      .o_sum(split_sum)
   );
 
   pnp_fp_mul u_mul (
@@ -110,6 +122,7 @@ module tb_pnp_fp;
     int status;
     logic [31:0] want_sum[$];
     logic [31:0] want_product[$];
+    logic [31:0] want_split[$];
     logic [31:0] vec_a;
     logic [31:0] vec_b;
     logic [31:0] vec_sum;
@@ -118,9 +131,11 @@ module tb_pnp_fp;
     logic [15:0] got_half;
     int done;
     int done_products;
+    int done_split;
     int issued;
     logic [31:0] held_sum;
     logic [31:0] held_product;
+    logic [31:0] held_split;
 
     if (!$value$plusargs("vector_dir=%s", vector_dir)) vector_dir = "/tmp";
     if (!$value$plusargs("pairs=%d", pairs)) pairs = 1000000;
@@ -151,8 +166,9 @@ module tb_pnp_fp;
     b = '0;
     done = 0;
     done_products = 0;
+    done_split = 0;
     issued = 0;
-    while (done < pairs || done_products < pairs) begin
+    while (done < pairs || done_products < pairs || done_split < pairs) begin
       @(negedge clk);
       enable = ($urandom_range(99) < enable_pct) || issued >= pairs;
       if (enable && issued < pairs) begin
@@ -173,23 +189,26 @@ module tb_pnp_fp;
         b = vec_b;
         want_sum.push_back(vec_sum);
         want_product.push_back(vec_product);
+        want_split.push_back(vec_sum);
         issued++;
       end else if (enable) begin
         a = $urandom();
         b = $urandom();
         want_sum.push_back('x);
         want_product.push_back('x);
+        want_split.push_back('x);
       end else begin
         a = $urandom();
         b = $urandom();
       end
       held_sum = sum;
       held_product = product;
+      held_split = split_sum;
       @(posedge clk);
       #1;
 
       // A low enable holds every stage
-      if (!enable && (sum !== held_sum || product !== held_product)) begin
+      if (!enable && (sum !== held_sum || product !== held_product || split_sum !== held_split)) begin
         errors++;
         if (errors < 20) $display("ERROR: results moved with the enable low");
       end
@@ -217,6 +236,20 @@ module tb_pnp_fp;
           checked_products++;
         end
         done_products++;
+      end
+      if (enable && want_split.size() >= FP_ADD_SPLIT_LAT) begin
+        vec_b = want_split.pop_front();
+        if (done_split < pairs) begin
+          if (!same(split_sum, vec_b)) begin
+            errors++;
+            if (errors < 20)
+              $display(
+                  "ERROR: pair %0d two-stage sum %08x expected %08x", done_split, split_sum, vec_b
+              );
+          end
+          checked_split++;
+        end
+        done_split++;
       end
     end
 
@@ -261,9 +294,10 @@ module tb_pnp_fp;
     void'($system($sformatf("rm -f %s", path)));
 
     $display(
-        "tb_pnp_fp: %0d sums, %0d products, %0d normalize cases, %0d narrowings and %0d widenings checked, %0d errors",
-        checked_pairs, checked_products, checked_norms, checked_halves, checked_widened, errors);
-    if (errors == 0 && checked_pairs == pairs && checked_products == pairs && checked_norms == norms && checked_widened == 65536 && pairs > 0) begin
+        "tb_pnp_fp: %0d sums, %0d two-stage sums, %0d products, %0d normalize cases, %0d narrowings and %0d widenings checked, %0d errors",
+        checked_pairs, checked_split, checked_products, checked_norms, checked_halves,
+        checked_widened, errors);
+    if (errors == 0 && checked_pairs == pairs && checked_split == pairs && checked_products == pairs && checked_norms == norms && checked_widened == 65536 && pairs > 0) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");
