@@ -169,6 +169,14 @@ At a change of format between consecutive layers the sequencer holds the
 first step of the new format until every step of the old one has left the
 array, so the two latencies never meet at the accumulator.
 
+The post-processing runs both formats through lanes of the same depth, 19
+cycles. In the FP16 lanes and the FP16 pooling every FP32 adder and
+multiplier normalizes its result in one stage and rounds it in the next, and
+the INT8 lanes wait at their end to match. The accumulator's adders normalize
+and round in a single stage. A beat of the other format still waits until the
+lanes and both packers are empty, because FP16 pooling takes longer than INT8
+packing, so words reach the output queue in beat order.
+
 Scratchpad
 ----------
 

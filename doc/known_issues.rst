@@ -62,6 +62,8 @@ estimates at the slow corner against the 2,500 ps clock.
      - misses 400 MHz by 133 ps at the slow corner, after two rounds of RTL fixes (from -177 and then -170 ps). Each unit is synthesized apart, because a flat run of the full design did not fit the machine's 24 GiB, and the whole design is timed across the unit borders, in about 5 minutes and 5.5 GB: 2,539,118 cells and 834,009 um2. The worst path of the whole is in the post-processing's FP32 multiplier, from the exponent of its second stage into the product of its third (``u_scale.s2_exp_r`` to ``s3_prod_r``); it meets the clock in the unit's own run and is about 150 ps harsher with the full design's wire estimate. Repeated runs of nearly the same RTL gave -115 to -140 ps, because each unit's build trades spare time for area differently. Border paths that still fail: the reset-gated outputs ``o_apb_pready``, ``o_axi_arvalid``, ``o_axi_awvalid`` and ``o_axi_wvalid`` (-7.5 ps; the specification holds them low while ``i_rst_n`` is low, so each is ANDed with the reset, and the unit border places that gate behind the unit's reset tree, while the whole path from ``i_rst_n`` has +277 ps), the sequencer's inputs ``i_load_done_slot``, ``i_store_read_done_valid`` and ``i_step_ready`` and the scratchpad's ``i_dmw_addr`` (-4.9 ps each), and the accumulator's ``o_drain`` (-0.5 ps). No clock was relaxed and no exception added.
    * - Per unit in the full-size run
      - cells, area in um2 and worst slack in ps, including the paths that cross the unit's ports: cmd 6,408, 907, +3.4; dma 68,926, 13,817, +8.9; spad 75,832, 452,565, +3.6; seq 45,008, 6,858, +4.6; itx 191,768, 25,990, +11.9; ktx 311,877, 41,662, +12.1; mac 995,320, 134,106, +57.2; acc 413,905, 95,324, -0.5; vpu 430,073, 62,781, +17.8.
+   * - Post-processing FP stages
+     - every FP32 multiplier of the FP16 lanes, and every FP32 adder of the FP16 lanes and of the FP16 pooling, now normalizes in one stage and rounds in the next, which takes the worst path of the full-size run above (normalize and round of the multiplier's third stage) apart. Alone, with the unit port budget on the inputs, the adders' normalize-and-round stage was nearly as slow as the multiplier's (-134 against -156 ps before buffering in the FP16 lane), so the post-processing's adders were split too; the accumulator keeps its one-stage adders. The INT8 lanes split the residual add from its saturation and wait at the end, the multiplier setting of the INT8 lanes has one copy per pixel, and the lanes of both formats take 19 cycles. ``make synth`` has not been run on this RTL yet, and the whole-design slack with the split is not known. Alone (``make synth-units``), before and after: FP16 lane 9,750 cells, 1,312 um2, +9.7 ps and 10,082 cells, 1,388 um2, +3.0 ps; FP16 pooling 37,092 cells, 4,933 um2, +1.6 ps and 39,218 cells, 5,319 um2, +5.1 ps; INT8 lane 6,758 cells, 996 um2, +5.6 ps and 6,861 cells, 1,017 um2, +0.6 ps; FP32 multiplier 2,631 cells, 341 um2, +15.0 ps and 2,669 cells, 354 um2, +11.5 ps. The worst paths after the split start at a budgeted input port, except in the pooling, where it is the adder's align-and-add stage (+5.1 ps alone, +37.9 ps in the FP16 lane). ``pnp_vpu`` alone was not synthesized again. Of the full-size run's post-processing paths within 30 ps of the clock, the multiplier input of the INT8 lanes' third stage (+22.7 ps) and the INT8 residual add (+28.3 ps) were changed; the first stage of the FP16 lanes' scale multiplier (+27.0 ps, a 24 by 6 bit product of each quarter) was not, and the residual read address and grant paths at the unit's ports (+17.8 and +27.2 ps) are border paths.
    * - Unit synthesis (``make synth-units``)
      - each unit alone has positive slack in its last run: cmd 15.2 ps, dma 12.8 ps, seq 10.9 ps (46,848 cells), itx 5.0 ps, ktx 15.0 ps, mac 13.5 ps, acc 30.8 ps, vpu 13.3 ps, and the FP library's adder 21.6 ps and rounding stage 13.0 ps. The FP library's multiplier was not run alone again after its first stage was split. These margins are thin and listed so that later changes watch them; the synthesis tool spends spare time on area, so its slack is always near zero, and the same RTL gave between +1.8 and +45 ps for the post-processing in different runs.
    * - Layout (``make pnr``)
