@@ -1082,11 +1082,53 @@ AXI4 master
    * - Write responses
      - in any order; BREADY is high outside reset
    * - Reads of extra bytes
-     - a read covers whole aligned beats, so it may read bytes next to the tensor inside the same 32-byte beat
+     - a read covers whole aligned beats, so it may read bytes next to the tensor inside the same 32-byte beat, and the gap between two rows of a box that share a burst (see Load bursts)
    * - Responses
      - OKAY and EXOKAY succeed; SLVERR and DECERR are errors. Every beat of an erroring read burst is still accepted
    * - Ordering
      - the block orders its own reads and writes only through the fence: a layer that reads what an earlier layer wrote must set FENCE
+
+Load bursts
+~~~~~~~~~~~
+
+A load reads, for each row of its box, the bytes that lie inside the image
+(for a weight or parameter load, its whole linear range). Every read burst
+lies inside one aligned 512-byte block of 16 beats, so it never crosses a
+4 KiB boundary, and a row that touches several blocks is read in one burst
+per block. Rows without bytes to read (pad rows above or below the image,
+rows of a box wholly left or right of it) cost no read.
+
+Rows that lie close in memory share a burst. Let P be a row with bytes to
+read and R the next such row of the same load task in walk order (planes
+outermost, then rows). R is read in the burst that holds the last beat of P
+when all of these hold:
+
+- the task reads memory, not the scratchpad (SRC_SPAD clear);
+- R's first beat lies in the same 512-byte block as P's last beat, and P's
+  last beat is not the last beat of that block;
+- R's first beat is P's last beat, or one, two or three beats after it, so
+  that at most two whole beats (64 bytes) that neither row needs lie between
+  them;
+- the burst then serves at most 16 consecutive rows of the walk, counted
+  from the row of its first beat to R, rows without bytes included.
+
+Otherwise R starts a new burst at its first beat. The beats between P and R
+are read and their bytes dropped, and a beat that both rows need is read
+once. A merged burst therefore reads nothing outside the bytes from the
+first to the last byte that its task reads.
+
+The gap limit of two beats covers the padding of 7-pixel and 14-pixel rows
+(56 and 112 bytes in INT8, 112 and 224 bytes in FP16) to a row pitch that is
+a multiple of 64 or 128 bytes. Reading such a gap costs the bus two beats,
+where a burst of its own would hold one of the 16 read slots for the whole
+read latency. Rows of a dense tensor have no gap, so a box of the full image
+width is read in whole 16-beat blocks wherever a block spans at most 16 rows
+of the walk.
+
+The gap bytes belong to the request. An SLVERR or DECERR on any beat of a
+burst, gap beats included, is reported against the descriptor of the burst's
+task with the burst's AxADDR, like any other read error, and every
+beat of the burst is still accepted.
 
 Interrupts
 ----------
