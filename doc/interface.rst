@@ -1092,7 +1092,7 @@ Load bursts
 ~~~~~~~~~~~
 
 A load reads, for each row of its box, the bytes that lie inside the image
-(for a weight or parameter load, its whole linear range). Every read burst
+(for a weight or parameter load, its whole linear range). Every load burst
 lies inside one aligned 512-byte block of 16 beats, so it never crosses a
 4 KiB boundary, and a row that touches several blocks is read in one burst
 per block. Rows without bytes to read (pad rows above or below the image,
