@@ -42,9 +42,9 @@ module pnp_dma_ldalign
 );
 
   localparam int unsigned UNITS = AXI_SW / 8;
+  localparam int unsigned SOURCES = 2;
 
   typedef struct packed {
-    logic [AXI_DW-1:0] data;
     logic emit;
     logic write;
     logic task_last;
@@ -57,13 +57,34 @@ module pnp_dma_ldalign
     spad_addr_t sp_addr;
     logic [WBUF_AW-1:0] lin_addr;
     logic [7:0] pad_byte;
+  } chunk_t;
+
+  typedef struct packed {
+    logic [AXI_DW-1:0] data;
+    chunk_t chunk;
   } token_t;
 
-  elems_t elem_r;
+  // Source beats: one held beat per source, so that a row can take two
+  // beats in its first chunk without a cycle of its own
+  logic [SOURCES-1:0] src_valid;
+  logic [SOURCES-1:0][AXI_DW-1:0] src_data;
+  logic [SOURCES-1:0] src_pop;
+  logic [SOURCES-1:0] hold_valid_r;
+  logic [SOURCES-1:0][AXI_DW-1:0] hold_r;
+  logic [1:0] take_count;
+  logic avail_one;
+  logic avail_two;
+  logic [AXI_DW-1:0] first_beat;
+  logic [AXI_DW-1:0] second_beat;
+  logic [AXI_DW-1:0] last_beat_r;
+  logic [AXI_DW-1:0] high_r;
+
   elems_t chunk_r;
+  logic gap_done_r;
   logic b_valid_r;
-  token_t b_r;
-  logic [AXI_DW-1:0] prev_r;
+  chunk_t b_r;
+  logic [AXI_DW-1:0] b_low_r;
+  logic [AXI_DW-1:0] b_high_r;
   logic c_valid;
   // verilator lint_off UNUSEDSIGNAL
   // The write stage uses only part of each token
@@ -73,10 +94,19 @@ module pnp_dma_ldalign
   logic done_valid_r;
   slot_e done_slot_r;
 
-  logic elem_real;
+  logic source;
+  logic discard;
+  logic real_low;
+  logic real_high;
+  logic need_low;
+  logic reuse_low;
+  logic reuse_high;
+  logic take_low;
+  logic take_high;
   logic src_ok;
   logic row_end;
   logic a_go;
+  logic a_chunk;
   logic b_go;
   logic b_free;
   logic b_to_c;
@@ -85,43 +115,88 @@ module pnp_dma_ldalign
   logic c_done;
   logic b_dropped;
   logic c_spad;
-  elems_t chunk;
+  elems_t chunk_next;
   units_t unit_first;
-  token_t a_elem;
+  chunk_t a_chunk_info;
+  logic [AXI_DW-1:0] a_low;
+  logic [AXI_DW-1:0] a_high;
   logic [AXI_DW-1:0] shifted;
   logic [AXI_DW-1:0] padded;
 
-  // Stage A: one element a cycle
-  assign elem_real = !i_row.skip && i_row.has_data && (elem_r >= i_row.real_first) &&
-      (elem_r <= i_row.real_last);
-  assign src_ok = !elem_real || (i_task.spad_src ? i_src_valid : i_beat_valid);
-  assign row_end = i_row.skip || (elem_r == i_task.elems);
-  assign a_go = i_row_valid && src_ok && b_free;
-  assign o_row_pop = a_go && row_end;
-  assign o_task_pop = a_go && row_end && i_row.last;
-  assign o_beat_pop = a_go && elem_real && !i_task.spad_src;
-  assign o_src_pop = a_go && elem_real && i_task.spad_src;
-  assign chunk = chunk_r;
-  assign unit_first = UNIT_W'({chunk, 2'b00});
+  // Present the two oldest beats of the row's source
+  assign src_valid = {i_src_valid, i_beat_valid};
+  assign src_data = {i_src_data, i_beat_data};
+  assign source = i_task.spad_src;
+  assign avail_one = hold_valid_r[source] || src_valid[source];
+  assign avail_two = hold_valid_r[source] && src_valid[source];
+  assign first_beat = hold_valid_r[source] ? hold_r[source] : src_data[source];
+  assign second_beat = src_data[source];
+
+  // Stage A: drop the gap beats of a joining row, then one chunk a cycle
+  assign chunk_next = chunk_r + 1'b1;
+  assign discard = (i_row.gap != '0) && !gap_done_r;
+  assign real_low = i_row.has_data && (chunk_r >= i_row.real_first) && (chunk_r <= i_row.real_last);
+  assign real_high = i_row.has_data && (chunk_next >= i_row.real_first) &&
+      (chunk_next <= i_row.real_last);
+  assign need_low = (chunk_r == '0) && real_low;
+  assign reuse_low = i_row.reuse && (i_row.real_first == '0);
+  assign reuse_high = i_row.reuse && (chunk_next == i_row.real_first);
+  assign take_low = need_low && !reuse_low;
+  assign take_high = real_high && !reuse_high;
 
   always_comb begin
-    a_elem.data = i_task.spad_src ? i_src_data : i_beat_data;
-    a_elem.emit = !i_row.skip && (elem_r != '0);
-    a_elem.write = 1'b0;
-    a_elem.task_last = i_row.last && row_end;
-    a_elem.kind = i_task.kind;
-    a_elem.slot = i_task.slot;
-    a_elem.desc_idx = i_task.desc_idx;
-    a_elem.shift = i_row.shift;
-    for (int u = 0; u < UNITS; u++) begin
-      a_elem.unit_real[u] = elem_real_unit(unit_first + UNIT_W'(u), i_task.pre_units,
-                                           i_task.end_units, i_row.has_data);
+    if (discard) begin
+      take_count = i_row.gap;
+    end else begin
+      take_count = 2'(take_low) + 2'(take_high);
     end
-    a_elem.word_en[0] = ({chunk, 1'b0} < {1'b0, i_task.row_words});
-    a_elem.word_en[1] = ({chunk, 1'b1} < {1'b0, i_task.row_words});
-    a_elem.sp_addr = i_row.sp_row + SPAD_AW'({chunk, 1'b0});
-    a_elem.lin_addr = i_task.lin_dst + WBUF_AW'(chunk);
-    a_elem.pad_byte = i_task.pad_byte;
+  end
+
+  assign src_ok = (take_count == 2'd0) || ((take_count == 2'd1) && avail_one) ||
+      ((take_count == 2'd2) && avail_two);
+  assign row_end = i_row.skip || (i_task.elems == '0) || (chunk_next == i_task.elems);
+  assign a_go = i_row_valid && src_ok && (discard || b_free);
+  assign a_chunk = a_go && !discard;
+  assign o_row_pop = a_chunk && row_end;
+  assign o_task_pop = a_chunk && row_end && i_row.last;
+  assign unit_first = UNIT_W'({chunk_r, 2'b00});
+
+  // Chunk c is built from elements c and c + 1; element c of a later chunk
+  // is the high beat of the chunk before
+  always_comb begin
+    if (chunk_r != '0) begin
+      a_low = high_r;
+    end else if (reuse_low) begin
+      a_low = last_beat_r;
+    end else begin
+      a_low = first_beat;
+    end
+    if (reuse_high) begin
+      a_high = last_beat_r;
+    end else if (take_low) begin
+      a_high = second_beat;
+    end else begin
+      a_high = first_beat;
+    end
+  end
+
+  always_comb begin
+    a_chunk_info.emit = !i_row.skip && (i_task.elems != '0);
+    a_chunk_info.write = 1'b0;
+    a_chunk_info.task_last = i_row.last && row_end;
+    a_chunk_info.kind = i_task.kind;
+    a_chunk_info.slot = i_task.slot;
+    a_chunk_info.desc_idx = i_task.desc_idx;
+    a_chunk_info.shift = i_row.shift;
+    for (int u = 0; u < UNITS; u++) begin
+      a_chunk_info.unit_real[u] = elem_real_unit(unit_first + UNIT_W'(u), i_task.pre_units,
+                                                 i_task.end_units, i_row.has_data);
+    end
+    a_chunk_info.word_en[0] = ({chunk_r, 1'b0} < {1'b0, i_task.row_words});
+    a_chunk_info.word_en[1] = ({chunk_r, 1'b1} < {1'b0, i_task.row_words});
+    a_chunk_info.sp_addr = i_row.sp_row + SPAD_AW'({chunk_r, 1'b0});
+    a_chunk_info.lin_addr = i_task.lin_dst + WBUF_AW'(chunk_r);
+    a_chunk_info.pad_byte = i_task.pad_byte;
   end
 
   function automatic logic elem_real_unit(input units_t unit, input units_t first,
@@ -131,19 +206,74 @@ module pnp_dma_ldalign
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      elem_r  <= '0;
-      chunk_r <= '1;
+      chunk_r <= '0;
+      gap_done_r <= 1'b0;
     end else if (a_go) begin
-      elem_r  <= row_end ? '0 : elem_r + 1'b1;
-      chunk_r <= row_end ? '1 : chunk_r + 1'b1;
+      if (discard) begin
+        gap_done_r <= 1'b1;
+      end else if (row_end) begin
+        chunk_r <= '0;
+        gap_done_r <= 1'b0;
+      end else begin
+        chunk_r <= chunk_next;
+      end
     end
   end
+
+  // Keep the high beat for the next chunk, and the last beat with data for a
+  // row that starts in it
+  always_ff @(posedge i_clk) begin
+    if (a_chunk) begin
+      high_r <= a_high;
+      if (real_high) begin
+        last_beat_r <= a_high;
+      end else if (need_low) begin
+        last_beat_r <= a_low;
+      end
+    end
+  end
+
+  // Take beats from the hold first; refill the hold from an idle source
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      if (a_go && (source == 1'(s)) && (take_count != 2'd0)) begin
+        src_pop[s] = hold_valid_r[s] ? ((take_count == 2'd2) || src_valid[s]) : 1'b1;
+      end else begin
+        src_pop[s] = !hold_valid_r[s] && src_valid[s];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_valid_r <= '0;
+    end else begin
+      for (int s = 0; s < SOURCES; s++) begin
+        if (a_go && (source == 1'(s)) && (take_count != 2'd0)) begin
+          hold_valid_r[s] <= hold_valid_r[s] && (take_count == 2'd1) && src_valid[s];
+        end else if (src_valid[s]) begin
+          hold_valid_r[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < SOURCES; s++) begin
+      if (src_pop[s]) begin
+        hold_r[s] <= src_data[s];
+      end
+    end
+  end
+
+  assign o_beat_pop = src_pop[0];
+  assign o_src_pop = src_pop[1];
 
   // Stage B: shift the two-beat window and insert padding
   assign b_to_c = b_r.emit || b_r.task_last;
   assign b_go = b_valid_r && (!b_to_c || !c_full);
   assign b_free = !b_valid_r || b_go;
-  assign shifted = window(b_r.data, prev_r, {1'b0, b_r.shift});
+  assign shifted = window(b_high_r, b_low_r, {1'b0, b_r.shift});
 
   always_comb begin
     for (int u = 0; u < UNITS; u++) begin
@@ -155,16 +285,15 @@ module pnp_dma_ldalign
     if (!i_rst_n) begin
       b_valid_r <= 1'b0;
     end else if (b_free) begin
-      b_valid_r <= a_go;
+      b_valid_r <= a_chunk;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (a_go) begin
-      b_r <= a_elem;
-    end
-    if (b_go) begin
-      prev_r <= b_r.data;
+    if (a_chunk) begin
+      b_r <= a_chunk_info;
+      b_low_r <= a_low;
+      b_high_r <= a_high;
     end
   end
 
@@ -173,14 +302,14 @@ module pnp_dma_ldalign
   assign b_dropped = i_abort || (i_drop_valid && age_ge(
       b_r.desc_idx, i_drop_idx, i_cons_idx, i_ring_mask
   ));
-  assign c_spad = c_valid && c_r.write && (c_r.kind == TASK_LOAD_ACT);
+  assign c_spad = c_valid && c_r.chunk.write && (c_r.chunk.kind == TASK_LOAD_ACT);
   assign c_done = c_valid && (!c_spad || i_spw_ready);
   assign c_valid = !c_empty;
 
   always_comb begin
-    c_in = b_r;
+    c_in.chunk = b_r;
+    c_in.chunk.write = b_r.emit && !b_dropped;
     c_in.data = padded;
-    c_in.write = b_r.emit && !b_dropped;
   end
 
   // Two entries keep the grant off the path back into the pipeline
@@ -201,17 +330,17 @@ module pnp_dma_ldalign
   );
 
   assign o_spw_valid = c_spad;
-  assign o_spw_en = c_r.word_en;
-  assign o_spw_addr[0] = c_r.sp_addr;
-  assign o_spw_addr[1] = c_r.sp_addr + 1'b1;
+  assign o_spw_en = c_r.chunk.word_en;
+  assign o_spw_addr[0] = c_r.chunk.sp_addr;
+  assign o_spw_addr[1] = c_r.chunk.sp_addr + 1'b1;
   assign o_spw_data[0] = c_r.data[SPAD_WW-1:0];
   assign o_spw_data[1] = c_r.data[AXI_DW-1:SPAD_WW];
 
-  assign o_wbw_valid = c_valid && c_r.write && (c_r.kind == TASK_LOAD_WGT);
-  assign o_wbw_addr = c_r.lin_addr;
+  assign o_wbw_valid = c_valid && c_r.chunk.write && (c_r.chunk.kind == TASK_LOAD_WGT);
+  assign o_wbw_addr = c_r.chunk.lin_addr;
   assign o_wbw_data = c_r.data;
-  assign o_pbw_valid = c_valid && c_r.write && (c_r.kind == TASK_LOAD_PAR);
-  assign o_pbw_addr = c_r.lin_addr[PBUF_AW-1:0];
+  assign o_pbw_valid = c_valid && c_r.chunk.write && (c_r.chunk.kind == TASK_LOAD_PAR);
+  assign o_pbw_addr = c_r.chunk.lin_addr[PBUF_AW-1:0];
   assign o_pbw_data = c_r.data;
 
   // Completion after the last write of a task
@@ -219,19 +348,20 @@ module pnp_dma_ldalign
     if (!i_rst_n) begin
       done_valid_r <= 1'b0;
     end else begin
-      done_valid_r <= c_done && c_r.task_last;
+      done_valid_r <= c_done && c_r.chunk.task_last;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (c_done && c_r.task_last) begin
-      done_slot_r <= c_r.slot;
+    if (c_done && c_r.chunk.task_last) begin
+      done_slot_r <= c_r.chunk.slot;
     end
   end
 
   assign o_done_valid = done_valid_r;
   assign o_done_slot = done_slot_r;
-  assign o_idle = !i_row_valid && !b_valid_r && c_empty && (elem_r == '0);
+  assign o_idle = !i_row_valid && !b_valid_r && c_empty && (chunk_r == '0) && !gap_done_r &&
+      (hold_valid_r == '0);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_spw_valid && !i_spw_ready |=>
                    o_spw_valid && $stable(
@@ -244,6 +374,11 @@ module pnp_dma_ldalign
   else $error("pnp_dma_ldalign: scratchpad write changed while waiting");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_spw_valid |-> o_spw_en != 2'b00)
   else $error("pnp_dma_ldalign: scratchpad write with no word");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_valid && i_row.reuse |->
+                   i_row.has_data && !i_task.spad_src)
+  else $error("pnp_dma_ldalign: reused beat outside a burst from memory");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> !i_beat_valid)
+  else $error("pnp_dma_ldalign: read beat left over with no row to take it");
 
 endmodule
 

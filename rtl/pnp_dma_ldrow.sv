@@ -60,13 +60,26 @@ module pnp_dma_ldrow
   logic s2_valid_r;
   ld_align_row_t s2_align_r;
   ld_align_task_t s2_task_r;
+  ld_burst_row_t s2_burst_r;
+  logic s3_valid_r;
+  ld_align_row_t s3_align_r;
+  ld_align_task_t s3_task_r;
+  ld_burst_row_t s3_burst_r;
+  beat_addr_t s3_last_beat_r;
+  logic s3_multi_r;
   logic first_r;
   logic task_full;
   logic task_empty;
-  ld_burst_row_t s2_burst_r;
 
+  // Burst that the last row with data left open
+  logic chain_open_r;
+  beat_addr_t chain_last_r;
+  logic [$clog2(MERGE_ROWS+1)-1:0] chain_rows_r;
+
+  logic s3_go;
   logic s2_go;
   logic s1_go;
+  logic s3_free;
   logic s2_free;
   logic s1_free;
   logic burst_full;
@@ -89,6 +102,20 @@ module pnp_dma_ldrow
   elems_t real_first;
   elems_t real_last;
   logic has_data;
+
+  logic s2_axi;
+  logic s3_axi;
+  logic after_open;
+  beat_addr_t after_last;
+  logic [$clog2(MERGE_ROWS+1)-1:0] after_rows;
+  logic base_open;
+  beat_addr_t base_last;
+  logic [BLOCK_BEATS_W-1:0] distance;
+  logic joins;
+  logic s3_close;
+  logic s3_marker;
+  logic s3_burst_push;
+  ld_burst_row_t s3_burst_out;
 
   elems_t cols;
 
@@ -149,23 +176,27 @@ module pnp_dma_ldrow
   assign real_last = ELEMS_W'((end_bytes + BYTE_W'(shift) - 1'b1) >> OFFSET_W);
   assign has_data = s1_r.in_image && s1_r.has_cols && !dropped;
 
+  assign s3_free = !s3_valid_r || s3_go;
   assign s2_free = !s2_valid_r || s2_go;
   assign s1_free = !s1_valid_r || s1_go;
+  assign s2_go = s2_valid_r && s3_free;
   assign s1_go = s1_valid_r && s2_free;
-  assign s2_go = s2_valid_r && !align_full && (!first_r || !task_full) &&
-      (!s2_align_r.has_data || !burst_full);
   assign o_row_ready = s1_free;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
       s2_valid_r <= 1'b0;
+      s3_valid_r <= 1'b0;
     end else begin
       if (s1_free) begin
         s1_valid_r <= i_row_valid;
       end
       if (s2_free) begin
         s2_valid_r <= s1_go;
+      end
+      if (s3_free) begin
+        s3_valid_r <= s2_go;
       end
     end
   end
@@ -181,6 +212,8 @@ module pnp_dma_ldrow
       s2_align_r.skip <= dropped;
       s2_align_r.last <= s1_r.last;
       s2_align_r.has_data <= has_data;
+      s2_align_r.reuse <= 1'b0;
+      s2_align_r.gap <= '0;
       s2_align_r.shift <= shift;
       s2_align_r.real_first <= real_first;
       s2_align_r.real_last <= real_last;
@@ -195,10 +228,90 @@ module pnp_dma_ldrow
       s2_task_r.row_words <= s1_r.row_words;
       s2_task_r.lin_dst <= s1_r.work.lin_dst;
       s2_task_r.pad_byte <= s1_r.work.fp16 ? 8'h00 : s1_r.work.pad_value[7:0];
-      s2_burst_r.addr <= s1_r.ext_row + AXI_AW'(s1_r.col_bytes);
+      s2_burst_r.beat <= BEAT_AW'((s1_r.ext_row + AXI_AW'(s1_r.col_bytes)) >> OFFSET_W);
       s2_burst_r.beats <= real_last - real_first + 1'b1;
       s2_burst_r.desc_idx <= s1_r.work.desc_idx;
       s2_burst_r.spad_src <= s1_r.work.spad_ext;
+      s2_burst_r.joins <= 1'b0;
+      s2_burst_r.close <= 1'b0;
+      s2_burst_r.marker <= 1'b0;
+    end
+  end
+
+  // Stage 3: burst sharing. A row leaves only once the next row is known, so
+  // that it can say whether that row joins its burst.
+  assign s2_axi = s2_align_r.has_data && !s2_burst_r.spad_src;
+  assign s3_axi = s3_align_r.has_data && !s3_burst_r.spad_src;
+
+  // Open burst after the stage 3 row
+  always_comb begin
+    after_open = 1'b0;
+    after_last = chain_last_r;
+    after_rows = chain_rows_r + 1'b1;
+    if (s3_axi) begin
+      after_last = s3_last_beat_r;
+      after_rows = (s3_burst_r.joins && !s3_multi_r) ? chain_rows_r + 1'b1 : 1;
+      after_open = !s3_align_r.last && (s3_last_beat_r[BLOCK_BEATS_W-1:0] != '1) &&
+          (after_rows < ($bits(after_rows))'(MERGE_ROWS));
+    end else if (chain_open_r) begin
+      after_open = !s3_align_r.last && (after_rows < ($bits(after_rows))'(MERGE_ROWS));
+    end
+  end
+
+  // Whether the stage 2 row joins the burst left open before it
+  assign base_open = s3_valid_r ? after_open : chain_open_r;
+  assign base_last = s3_valid_r ? after_last : chain_last_r;
+  assign distance = s2_burst_r.beat[BLOCK_BEATS_W-1:0] - base_last[BLOCK_BEATS_W-1:0];
+  assign joins = s2_axi && base_open &&
+      (s2_burst_r.beat[BEAT_AW-1:BLOCK_BEATS_W] == base_last[BEAT_AW-1:BLOCK_BEATS_W]) &&
+      (s2_burst_r.beat[BLOCK_BEATS_W-1:0] >= base_last[BLOCK_BEATS_W-1:0]) &&
+      (distance <= BLOCK_BEATS_W'(GAP_BEATS + 1));
+
+  // The burst closes after the stage 3 row unless a later row can still join
+  assign s3_close = !after_open || (s2_valid_r && s2_axi && !joins);
+  assign s3_marker = !s3_axi && chain_open_r && s3_close && !s3_align_r.has_data;
+  assign s3_burst_push = s3_align_r.has_data || s3_marker;
+
+  always_comb begin
+    s3_burst_out = s3_burst_r;
+    s3_burst_out.close = s3_close;
+    s3_burst_out.marker = s3_marker;
+    if (s3_marker) begin
+      s3_burst_out.beats = '0;
+      s3_burst_out.joins = 1'b0;
+    end
+  end
+
+  assign s3_go = s3_valid_r && !align_full && (!first_r || !task_full) &&
+      (!s3_burst_push || !burst_full) && (s3_align_r.last || s2_valid_r);
+
+  always_ff @(posedge i_clk) begin
+    if (s2_go) begin
+      s3_align_r <= s2_align_r;
+      s3_align_r.reuse <= joins && (distance == '0);
+      s3_align_r.gap <= (joins && (distance != '0)) ? 2'(distance - 1'b1) : '0;
+      s3_task_r <= s2_task_r;
+      s3_burst_r <= s2_burst_r;
+      s3_burst_r.joins <= joins;
+      s3_last_beat_r <= s2_burst_r.beat + BEAT_AW'(s2_burst_r.beats) - 1'b1;
+      s3_multi_r <= (s2_burst_r.beat[BLOCK_BEATS_W-1:0] + BLOCK_BEATS_W'(s2_burst_r.beats - 1'b1)
+          < s2_burst_r.beat[BLOCK_BEATS_W-1:0]) || (s2_burst_r.beats > ELEMS_W'(1 << BLOCK_BEATS_W));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chain_open_r <= 1'b0;
+      chain_rows_r <= '0;
+    end else if (s3_go) begin
+      chain_open_r <= after_open && !s3_close;
+      chain_rows_r <= after_rows;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s3_go) begin
+      chain_last_r <= after_last;
     end
   end
 
@@ -206,8 +319,8 @@ module pnp_dma_ldrow
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       first_r <= 1'b1;
-    end else if (s2_go) begin
-      first_r <= s2_align_r.last;
+    end else if (s3_go) begin
+      first_r <= s3_align_r.last;
     end
   end
 
@@ -218,8 +331,8 @@ module pnp_dma_ldrow
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(1'b0),
-      .i_push (s2_go && first_r),
-      .i_data (s2_task_r),
+      .i_push (s3_go && first_r),
+      .i_data (s3_task_r),
       .i_pop  (i_task_pop),
       .o_data (o_task),
       .o_empty(task_empty),
@@ -235,8 +348,8 @@ module pnp_dma_ldrow
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(1'b0),
-      .i_push (s2_go),
-      .i_data (s2_align_r),
+      .i_push (s3_go),
+      .i_data (s3_align_r),
       .i_pop  (i_align_pop),
       .o_data (o_align),
       .o_empty(align_empty),
@@ -251,8 +364,8 @@ module pnp_dma_ldrow
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(1'b0),
-      .i_push (s2_go && s2_align_r.has_data),
-      .i_data (s2_burst_r),
+      .i_push (s3_go && s3_burst_push),
+      .i_data (s3_burst_out),
       .i_pop  (i_burst_pop),
       .o_data (o_burst),
       .o_empty(burst_empty),
@@ -262,10 +375,14 @@ module pnp_dma_ldrow
 
   assign o_align_valid = !align_empty;
   assign o_burst_valid = !burst_empty;
-  assign o_idle = !s1_valid_r && !s2_valid_r && align_empty && burst_empty && task_empty;
+  assign o_idle = !s1_valid_r && !s2_valid_r && !s3_valid_r && align_empty && burst_empty &&
+      task_empty;
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_align_valid |-> !task_empty)
   else $error("pnp_dma_ldrow: row queued without its task");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r && s3_burst_r.joins |->
+                   s3_axi && (s3_align_r.gap <= 2'(GAP_BEATS)) && !(s3_align_r.reuse && s3_align_r.gap != '0))
+  else $error("pnp_dma_ldrow: joining row with a bad gap");
 
 endmodule
 

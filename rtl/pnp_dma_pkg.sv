@@ -29,12 +29,24 @@ package pnp_dma_pkg;
     logic last;
   } row_t;
 
-  // Row of a load, as the burst generator sees it
+  // Beat address, and the rows that one read burst may serve
+  localparam int unsigned BEAT_AW = AXI_AW - OFFSET_W;
+  localparam int unsigned BLOCK_BEATS_W = 4;
+  localparam int unsigned GAP_BEATS = 2;
+  localparam int unsigned MERGE_ROWS = 16;
+
+  typedef logic [BEAT_AW-1:0] beat_addr_t;
+
+  // Row of a load, as the burst generator sees it. A joining row continues
+  // the open burst; a marker carries no beats and closes the open burst.
   typedef struct packed {
-    addr_t  addr;
+    beat_addr_t beat;
     elems_t beats;
-    idx_t   desc_idx;
-    logic   spad_src;
+    idx_t desc_idx;
+    logic spad_src;
+    logic joins;
+    logic close;
+    logic marker;
   } ld_burst_row_t;
 
   // Load task constants for the realigner
@@ -52,11 +64,15 @@ package pnp_dma_pkg;
   } ld_align_task_t;
 
   // Row of a load, as the realigner sees it. Element e holds source beat
-  // first_beat + e; element e above zero emits output chunk e - 1.
+  // first_beat + e, and chunk c is built from elements c and c + 1. A row
+  // that shares a burst with the row before drops gap beats first, or takes
+  // its first beat from that row (reuse).
   typedef struct packed {
     logic skip;
     logic last;
     logic has_data;
+    logic reuse;
+    logic [1:0] gap;
     logic [OFFSET_W-1:0] shift;
     elems_t real_first;
     elems_t real_last;

@@ -63,12 +63,27 @@ module pnp_dma_rd
   addr_t fetch_addr_r;
   idx_t fetch_idx_r;
 
-  // Burst generator
+  // Burst generator: the row in hand
   logic row_active_r;
-  logic [AXI_AW-OFFSET_W-1:0] row_beat_r;
+  beat_addr_t row_beat_r;
   elems_t row_left_r;
   idx_t row_idx_r;
   logic row_spad_r;
+  logic row_join_r;
+  logic row_close_r;
+  logic row_marker_r;
+
+  // Burst that later rows may still join
+  logic open_r;
+  beat_addr_t open_beat_r;
+  logic [BEAT_W-1:0] open_end_r;
+  idx_t open_idx_r;
+
+  // Closed burst waiting for a slot
+  logic burst_valid_r;
+  beat_addr_t burst_beat_r;
+  logic [BEAT_W-1:0] burst_len_r;
+  idx_t burst_idx_r;
 
   // Address channel
   logic ar_valid_r;
@@ -104,9 +119,16 @@ module pnp_dma_rd
   logic [SLOT_W:0] in_flight;
   logic slot_free;
   logic ar_free;
-  logic row_dropped;
-  logic [BEAT_W:0] burst_room;
-  logic [BEAT_W:0] burst_beats;
+  logic burst_dropped;
+  logic burst_free;
+  logic [BEAT_W:0] piece_room;
+  elems_t piece_beats;
+  logic [BEAT_W-1:0] piece_end;
+  beat_addr_t piece_start;
+  logic row_finish;
+  logic piece_close;
+  logic axi_step;
+  logic row_done;
   logic take_fetch;
   logic take_row;
   logic issue_axi;
@@ -131,8 +153,8 @@ module pnp_dma_rd
   assign in_flight = alloc_r - retire_r;
   assign slot_free = (in_flight != (SLOT_W + 1)'(RD_SLOTS));
   assign ar_free = !ar_valid_r || i_axi_arready;
-  assign row_dropped = i_abort || (i_drop_valid && age_ge(
-      row_idx_r, i_drop_idx, i_cons_idx, i_ring_mask
+  assign burst_dropped = i_abort || (i_drop_valid && age_ge(
+      burst_idx_r, i_drop_idx, i_cons_idx, i_ring_mask
   ));
   assign alloc_slot = alloc_r[SLOT_W-1:0];
   assign retire_slot = retire_r[SLOT_W-1:0];
@@ -153,21 +175,30 @@ module pnp_dma_rd
     fetch_idx_r  <= i_fetch_idx;
   end
 
+  // Cut the row in hand at the 512-byte block end. A joining row's first
+  // piece extends the open burst; a marker only closes it.
+  assign piece_room = (BEAT_W + 1)'(BURST_MAX) - (BEAT_W + 1)'(row_beat_r[BEAT_W-1:0]);
+  assign piece_beats = (row_left_r < ELEMS_W'(piece_room)) ? row_left_r : ELEMS_W'(piece_room);
+  assign piece_end = row_beat_r[BEAT_W-1:0] + BEAT_W'(piece_beats - 1'b1);
+  assign piece_start = row_join_r ? open_beat_r : row_beat_r;
+  assign row_finish = (piece_beats == row_left_r);
+  assign piece_close = !row_finish || (piece_end == '1) || row_close_r;
+  assign burst_free = !burst_valid_r || issue_axi || issue_phantom;
+  assign axi_step = row_active_r && !row_spad_r &&
+      ((row_marker_r || piece_close) ? burst_free : 1'b1);
+  assign row_done = (axi_step && (row_marker_r || row_finish)) ||
+      (issue_spad && (row_left_r == ELEMS_W'(1)));
+
   // Pick the next burst: fetches first
-  assign burst_room = (BEAT_W + 1)'(BURST_MAX) - (BEAT_W + 1)'(row_beat_r[BEAT_W-1:0]);
-  assign burst_beats = (row_left_r < ELEMS_W'(burst_room)) ? (BEAT_W + 1)'(row_left_r) : burst_room;
   assign o_fetch_ready = !i_abort && slot_free && !ar_valid_r && fetch_seen_r;
   assign take_fetch = i_fetch_valid && o_fetch_ready;
   assign issue_spad = !take_fetch && row_active_r && row_spad_r && (!spr_valid_r || i_spr_ready);
   // A burst of a dropped descriptor takes a slot but no AR, and retires with
   // undefined data, so the realigner still gets every beat its rows expect.
-  assign issue_phantom = !take_fetch && row_active_r && !row_spad_r && row_dropped && slot_free;
-  assign issue_axi = !take_fetch && row_active_r && !row_spad_r && !row_dropped && slot_free &&
-      ar_free;
+  assign issue_phantom = !take_fetch && burst_valid_r && burst_dropped && slot_free;
+  assign issue_axi = !take_fetch && burst_valid_r && !burst_dropped && slot_free && ar_free;
   assign alloc = take_fetch || issue_axi || issue_phantom;
-  assign take_row = i_burst_valid && (!row_active_r ||
-      ((issue_axi || issue_phantom) && (row_left_r == ELEMS_W'(burst_beats))) ||
-      (issue_spad && (row_left_r == ELEMS_W'(1))));
+  assign take_row = i_burst_valid && (!row_active_r || row_done);
   assign o_burst_pop = take_row;
 
   always_ff @(posedge i_clk) begin
@@ -175,24 +206,69 @@ module pnp_dma_rd
       row_active_r <= 1'b0;
     end else if (take_row) begin
       row_active_r <= 1'b1;
-    end else if (((issue_axi || issue_phantom) && (row_left_r == ELEMS_W'(burst_beats))) ||
-                 (issue_spad && (row_left_r == ELEMS_W'(1)))) begin
+    end else if (row_done) begin
       row_active_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (take_row) begin
-      row_beat_r <= i_burst.addr[AXI_AW-1:OFFSET_W];
+      row_beat_r <= i_burst.beat;
       row_left_r <= i_burst.beats;
-      row_idx_r  <= i_burst.desc_idx;
+      row_idx_r <= i_burst.desc_idx;
       row_spad_r <= i_burst.spad_src;
-    end else if (issue_axi || issue_phantom) begin
-      row_beat_r <= row_beat_r + (AXI_AW - OFFSET_W)'(burst_beats);
-      row_left_r <= row_left_r - ELEMS_W'(burst_beats);
+      row_join_r <= i_burst.joins;
+      row_close_r <= i_burst.close;
+      row_marker_r <= i_burst.marker;
+    end else if (axi_step && !row_marker_r) begin
+      row_beat_r <= row_beat_r + BEAT_AW'(piece_beats);
+      row_left_r <= row_left_r - piece_beats;
+      row_join_r <= 1'b0;
     end else if (issue_spad) begin
       row_beat_r <= row_beat_r + 1'b1;
       row_left_r <= row_left_r - 1'b1;
+    end
+  end
+
+  // Open and closed bursts
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= 1'b0;
+      burst_valid_r <= 1'b0;
+    end else begin
+      if (axi_step) begin
+        open_r <= !row_marker_r && !piece_close;
+      end
+      if (axi_step && (row_marker_r || piece_close)) begin
+        burst_valid_r <= 1'b1;
+      end else if (issue_axi || issue_phantom) begin
+        burst_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (axi_step && !row_marker_r && !piece_close) begin
+      open_beat_r <= piece_start;
+      open_idx_r  <= row_idx_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (axi_step && !row_marker_r) begin
+      open_end_r <= piece_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (axi_step && row_marker_r) begin
+      burst_beat_r <= open_beat_r;
+      burst_len_r  <= open_end_r - open_beat_r[BEAT_W-1:0];
+      burst_idx_r  <= open_idx_r;
+    end else if (axi_step && piece_close) begin
+      burst_beat_r <= piece_start;
+      burst_len_r  <= piece_end - piece_start[BEAT_W-1:0];
+      burst_idx_r  <= row_idx_r;
     end
   end
 
@@ -214,8 +290,8 @@ module pnp_dma_rd
       ar_len_r  <= FETCH_LEN;
     end else if (issue_axi) begin
       ar_id_r   <= alloc_slot;
-      ar_addr_r <= {row_beat_r, OFFSET_W'(0)};
-      ar_len_r  <= 8'(burst_beats - 1'b1);
+      ar_addr_r <= {burst_beat_r, OFFSET_W'(0)};
+      ar_len_r  <= 8'(burst_len_r);
     end
   end
 
@@ -272,10 +348,10 @@ module pnp_dma_rd
 
   always_ff @(posedge i_clk) begin
     if (alloc) begin
-      slot_len_r[alloc_slot] <= take_fetch ? BEAT_W'(FETCH_LEN) : BEAT_W'(burst_beats - 1'b1);
-      slot_idx_r[alloc_slot] <= take_fetch ? fetch_idx_r : row_idx_r;
+      slot_len_r[alloc_slot] <= take_fetch ? BEAT_W'(FETCH_LEN) : burst_len_r;
+      slot_idx_r[alloc_slot] <= take_fetch ? fetch_idx_r : burst_idx_r;
       slot_addr_r[alloc_slot] <= take_fetch ? {fetch_addr_r[AXI_AW-1:OFFSET_W], OFFSET_W'(0)} :
-          {row_beat_r, OFFSET_W'(0)};
+          {burst_beat_r, OFFSET_W'(0)};
     end
   end
 
@@ -400,8 +476,8 @@ module pnp_dma_rd
   assign o_fetch_beat_last = fetch_beat_last_r;
   assign o_err_valid = err_valid_r;
   assign o_err = err_r;
-  assign o_idle = !row_active_r && (in_flight == '0) && out_empty && !ar_valid_r &&
-      !spr_valid_r && !ram_rd_pending_r;
+  assign o_idle = !row_active_r && !open_r && !burst_valid_r && (in_flight == '0) && out_empty &&
+      !ar_valid_r && !spr_valid_r && !ram_rd_pending_r;
 
   // A beat arrives only for a slot in flight, never past its length
   logic [SLOT_W-1:0] rid_age;
@@ -437,6 +513,15 @@ module pnp_dma_rd
                    !slot_phantom_r[retire_slot] -> slot_rcvd_r[retire_slot] ==
                    (BEAT_W + 1)'(slot_len_r[retire_slot]) + 1'b1)
   else $error("pnp_dma_rd: burst retired before all its beats arrived");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) axi_step && row_join_r |->
+                   open_r && (row_beat_r[BEAT_AW-1:BEAT_W] == open_beat_r[BEAT_AW-1:BEAT_W]) &&
+                   (row_beat_r[BEAT_W-1:0] >= open_end_r) && (row_idx_r == open_idx_r))
+  else $error("pnp_dma_rd: joining row outside the open burst");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) axi_step |->
+                   (row_join_r || row_marker_r) == open_r)
+  else $error("pnp_dma_rd: open burst neither joined nor closed");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_active_r && row_spad_r |-> !open_r)
+  else $error("pnp_dma_rd: scratchpad row while a burst is open");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_spr_valid && !i_spr_ready |=>
                    o_spr_valid && $stable(
       o_spr_addr
