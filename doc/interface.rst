@@ -1104,18 +1104,18 @@ outermost, then rows). R is read in the burst that holds the last beat of P
 when all of these hold:
 
 - the task reads memory, not the scratchpad (SRC_SPAD clear);
-- R's first beat lies in the same 512-byte block as P's last beat, and P's
-  last beat is not the last beat of that block;
-- R's first beat is P's last beat, or one, two or three beats after it, so
-  that at most two whole beats (64 bytes) that neither row needs lie between
-  them;
+- R's first beat is P's last beat, or lies in the same 512-byte block one,
+  two or three beats after it, so that at most two whole beats (64 bytes)
+  that neither row needs lie between them;
 - the burst then serves at most 16 consecutive rows of the walk, counted
   from the row of its first beat to R, rows without bytes included.
 
 Otherwise R starts a new burst at its first beat. The beats between P and R
-are read and their bytes dropped, and a beat that both rows need is read
-once. A merged burst therefore reads nothing outside the bytes from the
-first to the last byte that its task reads.
+are read and their bytes dropped. A beat that both rows need is read once, in
+P's burst. When that beat ends its block, the rest of R starts a new burst at
+the next block, and this burst counts its rows from R. A merged burst
+therefore reads nothing outside the bytes from the first to the last byte
+that its task reads.
 
 The gap limit of two beats covers the padding of 7-pixel and 14-pixel rows
 (56 and 112 bytes in INT8, 112 and 224 bytes in FP16) to a row pitch that is

@@ -79,6 +79,36 @@ module pnp_dma_ldalign
   logic [AXI_DW-1:0] last_beat_r;
   logic [AXI_DW-1:0] high_r;
 
+  // Row in hand, with its task and its beat range
+  typedef struct packed {
+    logic skip;
+    logic last;
+    logic has_data;
+    logic reuse;
+    logic [1:0] gap;
+    logic [OFFSET_W-1:0] shift;
+    elems_t real_first;
+    elems_t real_last;
+    spad_addr_t sp_row;
+  } row_info_t;
+
+  logic row_valid_r;
+  row_info_t row_r;
+  // verilator lint_off UNUSEDSIGNAL
+  // The beat range and region fields serve only the row load
+  ld_align_task_t task_r;
+  // verilator lint_on UNUSEDSIGNAL
+  logic next_first_r;
+  logic prev_plane_last_r;
+  spad_addr_t sp_plane_r;
+  spad_addr_t sp_prev_r;
+  logic row_load;
+  logic row_pop;
+  spad_addr_t sp_next;
+  spad_addr_t sp_plane_next;
+  bytes_t first_sum;
+  bytes_t last_sum;
+
   elems_t chunk_r;
   logic gap_done_r;
   logic b_valid_r;
@@ -123,10 +153,64 @@ module pnp_dma_ldalign
   logic [AXI_DW-1:0] shifted;
   logic [AXI_DW-1:0] padded;
 
+  // Take the next row and its task when the row in hand leaves. Its
+  // scratchpad row follows from the task, and its beat range from its shift.
+  assign row_load   = i_row_valid && (!row_valid_r || row_pop);
+  assign o_row_pop  = row_load;
+  assign o_task_pop = row_load && i_row.last;
+
+  always_comb begin
+    if (next_first_r) begin
+      sp_plane_next = i_task.sp.base;
+      sp_next = i_task.sp.base;
+    end else if (prev_plane_last_r) begin
+      sp_plane_next = sp_plane_r + i_task.sp.plane_pitch;
+      sp_next = sp_plane_r + i_task.sp.plane_pitch;
+    end else begin
+      sp_plane_next = sp_plane_r;
+      sp_next = sp_prev_r + i_task.sp.row_pitch;
+    end
+  end
+
+  assign first_sum = i_task.first_byte + BYTE_W'(i_row.shift);
+  assign last_sum  = i_task.last_byte + BYTE_W'(i_row.shift);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_valid_r  <= 1'b0;
+      next_first_r <= 1'b1;
+    end else begin
+      if (row_load) begin
+        row_valid_r  <= 1'b1;
+        next_first_r <= i_row.last;
+      end else if (row_pop) begin
+        row_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (row_load) begin
+      row_r.skip <= i_row.skip;
+      row_r.last <= i_row.last;
+      row_r.has_data <= i_row.has_data;
+      row_r.reuse <= i_row.reuse;
+      row_r.gap <= i_row.gap;
+      row_r.shift <= i_row.shift;
+      row_r.real_first <= ELEMS_W'(first_sum >> OFFSET_W);
+      row_r.real_last <= ELEMS_W'(last_sum >> OFFSET_W);
+      row_r.sp_row <= sp_next;
+      task_r <= i_task;
+      prev_plane_last_r <= i_row.plane_last;
+      sp_plane_r <= sp_plane_next;
+      sp_prev_r <= sp_next;
+    end
+  end
+
   // Present the two oldest beats of the row's source
   assign src_valid = {i_src_valid, i_beat_valid};
   assign src_data = {i_src_data, i_beat_data};
-  assign source = i_task.spad_src;
+  assign source = task_r.spad_src;
   assign avail_one = hold_valid_r[source] || src_valid[source];
   assign avail_two = hold_valid_r[source] && src_valid[source];
   assign first_beat = hold_valid_r[source] ? hold_r[source] : src_data[source];
@@ -134,19 +218,19 @@ module pnp_dma_ldalign
 
   // Stage A: drop the gap beats of a joining row, then one chunk a cycle
   assign chunk_next = chunk_r + 1'b1;
-  assign discard = (i_row.gap != '0) && !gap_done_r;
-  assign real_low = i_row.has_data && (chunk_r >= i_row.real_first) && (chunk_r <= i_row.real_last);
-  assign real_high = i_row.has_data && (chunk_next >= i_row.real_first) &&
-      (chunk_next <= i_row.real_last);
+  assign discard = (row_r.gap != '0) && !gap_done_r;
+  assign real_low = row_r.has_data && (chunk_r >= row_r.real_first) && (chunk_r <= row_r.real_last);
+  assign real_high = row_r.has_data && (chunk_next >= row_r.real_first) &&
+      (chunk_next <= row_r.real_last);
   assign need_low = (chunk_r == '0) && real_low;
-  assign reuse_low = i_row.reuse && (i_row.real_first == '0);
-  assign reuse_high = i_row.reuse && (chunk_next == i_row.real_first);
+  assign reuse_low = row_r.reuse && (row_r.real_first == '0);
+  assign reuse_high = row_r.reuse && (chunk_next == row_r.real_first);
   assign take_low = need_low && !reuse_low;
   assign take_high = real_high && !reuse_high;
 
   always_comb begin
     if (discard) begin
-      take_count = i_row.gap;
+      take_count = row_r.gap;
     end else begin
       take_count = 2'(take_low) + 2'(take_high);
     end
@@ -154,11 +238,10 @@ module pnp_dma_ldalign
 
   assign src_ok = (take_count == 2'd0) || ((take_count == 2'd1) && avail_one) ||
       ((take_count == 2'd2) && avail_two);
-  assign row_end = i_row.skip || (i_task.elems == '0) || (chunk_next == i_task.elems);
-  assign a_go = i_row_valid && src_ok && (discard || b_free);
+  assign row_end = row_r.skip || (task_r.elems == '0) || (chunk_next == task_r.elems);
+  assign a_go = row_valid_r && src_ok && (discard || b_free);
   assign a_chunk = a_go && !discard;
-  assign o_row_pop = a_chunk && row_end;
-  assign o_task_pop = a_chunk && row_end && i_row.last;
+  assign row_pop = a_chunk && row_end;
   assign unit_first = UNIT_W'({chunk_r, 2'b00});
 
   // Chunk c is built from elements c and c + 1; element c of a later chunk
@@ -181,22 +264,22 @@ module pnp_dma_ldalign
   end
 
   always_comb begin
-    a_chunk_info.emit = !i_row.skip && (i_task.elems != '0);
+    a_chunk_info.emit = !row_r.skip && (task_r.elems != '0);
     a_chunk_info.write = 1'b0;
-    a_chunk_info.task_last = i_row.last && row_end;
-    a_chunk_info.kind = i_task.kind;
-    a_chunk_info.slot = i_task.slot;
-    a_chunk_info.desc_idx = i_task.desc_idx;
-    a_chunk_info.shift = i_row.shift;
+    a_chunk_info.task_last = row_r.last && row_end;
+    a_chunk_info.kind = task_r.kind;
+    a_chunk_info.slot = task_r.slot;
+    a_chunk_info.desc_idx = task_r.desc_idx;
+    a_chunk_info.shift = row_r.shift;
     for (int u = 0; u < UNITS; u++) begin
-      a_chunk_info.unit_real[u] = elem_real_unit(unit_first + UNIT_W'(u), i_task.pre_units,
-                                                 i_task.end_units, i_row.has_data);
+      a_chunk_info.unit_real[u] = elem_real_unit(unit_first + UNIT_W'(u), task_r.pre_units,
+                                                 task_r.end_units, row_r.has_data);
     end
-    a_chunk_info.word_en[0] = ({chunk_r, 1'b0} < {1'b0, i_task.row_words});
-    a_chunk_info.word_en[1] = ({chunk_r, 1'b1} < {1'b0, i_task.row_words});
-    a_chunk_info.sp_addr = i_row.sp_row + SPAD_AW'({chunk_r, 1'b0});
-    a_chunk_info.lin_addr = i_task.lin_dst + WBUF_AW'(chunk_r);
-    a_chunk_info.pad_byte = i_task.pad_byte;
+    a_chunk_info.word_en[0] = ({chunk_r, 1'b0} < {1'b0, task_r.row_words});
+    a_chunk_info.word_en[1] = ({chunk_r, 1'b1} < {1'b0, task_r.row_words});
+    a_chunk_info.sp_addr = row_r.sp_row + SPAD_AW'({chunk_r, 1'b0});
+    a_chunk_info.lin_addr = task_r.lin_dst + WBUF_AW'(chunk_r);
+    a_chunk_info.pad_byte = task_r.pad_byte;
   end
 
   function automatic logic elem_real_unit(input units_t unit, input units_t first,
@@ -360,7 +443,7 @@ module pnp_dma_ldalign
 
   assign o_done_valid = done_valid_r;
   assign o_done_slot = done_slot_r;
-  assign o_idle = !i_row_valid && !b_valid_r && c_empty && (chunk_r == '0) && !gap_done_r &&
+  assign o_idle = !i_row_valid && !row_valid_r && !b_valid_r && c_empty && (chunk_r == '0) && !gap_done_r &&
       (hold_valid_r == '0);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_spw_valid && !i_spw_ready |=>
@@ -374,8 +457,8 @@ module pnp_dma_ldalign
   else $error("pnp_dma_ldalign: scratchpad write changed while waiting");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_spw_valid |-> o_spw_en != 2'b00)
   else $error("pnp_dma_ldalign: scratchpad write with no word");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_valid && i_row.reuse |->
-                   i_row.has_data && !i_task.spad_src)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_valid_r && row_r.reuse |->
+                   row_r.has_data && !task_r.spad_src)
   else $error("pnp_dma_ldalign: reused beat outside a burst from memory");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> !i_beat_valid)
   else $error("pnp_dma_ldalign: read beat left over with no row to take it");

@@ -31,7 +31,7 @@ module pnp_dma_ldrow
     output logic o_idle
 );
 
-  localparam int unsigned ALIGN_DEPTH = 32;
+  localparam int unsigned ALIGN_DEPTH = 256;
   localparam int unsigned TASK_DEPTH = 8;
   localparam int unsigned BURST_DEPTH = 4;
 
@@ -39,8 +39,8 @@ module pnp_dma_ldrow
   typedef struct packed {
     dma_task_t work;
     addr_t ext_row;
-    spad_addr_t sp_row;
     logic in_image;
+    logic plane_last;
     logic last;
     logic linear;
     logic has_cols;
@@ -73,6 +73,7 @@ module pnp_dma_ldrow
 
   // Burst that the last row with data left open
   logic chain_open_r;
+  logic burst_open_r;
   beat_addr_t chain_last_r;
   logic [$clog2(MERGE_ROWS+1)-1:0] chain_rows_r;
 
@@ -112,6 +113,10 @@ module pnp_dma_ldrow
   beat_addr_t base_last;
   logic [BLOCK_BEATS_W-1:0] distance;
   logic joins;
+  logic shared;
+  elems_t read_beats;
+  logic [BLOCK_BEATS_W-1:0] read_low;
+  logic s3_reads;
   logic s3_close;
   logic s3_marker;
   logic s3_burst_push;
@@ -134,8 +139,8 @@ module pnp_dma_ldrow
   always_comb begin
     s1_nxt.work = i_row.work;
     s1_nxt.ext_row = i_row.ext_row;
-    s1_nxt.sp_row = i_row.sp_row;
     s1_nxt.in_image = i_row.in_image;
+    s1_nxt.plane_last = i_row.plane_last;
     s1_nxt.last = i_row.last;
     s1_nxt.linear = linear;
     if (linear) begin
@@ -210,22 +215,23 @@ module pnp_dma_ldrow
   always_ff @(posedge i_clk) begin
     if (s1_go) begin
       s2_align_r.skip <= dropped;
+      s2_align_r.plane_last <= s1_r.plane_last;
       s2_align_r.last <= s1_r.last;
       s2_align_r.has_data <= has_data;
       s2_align_r.reuse <= 1'b0;
       s2_align_r.gap <= '0;
       s2_align_r.shift <= shift;
-      s2_align_r.real_first <= real_first;
-      s2_align_r.real_last <= real_last;
-      s2_align_r.sp_row <= s1_r.sp_row;
       s2_task_r.kind <= s1_r.work.kind;
       s2_task_r.spad_src <= s1_r.work.spad_ext;
       s2_task_r.slot <= s1_r.work.slot;
       s2_task_r.desc_idx <= s1_r.work.desc_idx;
       s2_task_r.pre_units <= s1_r.pre_units;
       s2_task_r.end_units <= s1_r.end_units;
+      s2_task_r.first_byte <= pre_bytes;
+      s2_task_r.last_byte <= end_bytes - 1'b1;
       s2_task_r.elems <= s1_r.elems;
       s2_task_r.row_words <= s1_r.row_words;
+      s2_task_r.sp <= s1_r.work.sp;
       s2_task_r.lin_dst <= s1_r.work.lin_dst;
       s2_task_r.pad_byte <= s1_r.work.fp16 ? 8'h00 : s1_r.work.pad_value[7:0];
       s2_burst_r.beat <= BEAT_AW'((s1_r.ext_row + AXI_AW'(s1_r.col_bytes)) >> OFFSET_W);
@@ -240,25 +246,29 @@ module pnp_dma_ldrow
 
   // Stage 3: burst sharing. A row leaves only once the next row is known, so
   // that it can say whether that row joins its burst.
-  assign s2_axi = s2_align_r.has_data && !s2_burst_r.spad_src;
-  assign s3_axi = s3_align_r.has_data && !s3_burst_r.spad_src;
+  assign s2_axi   = s2_align_r.has_data && !s2_burst_r.spad_src;
+  assign s3_axi   = s3_align_r.has_data && !s3_burst_r.spad_src;
 
-  // Open burst after the stage 3 row
+  // Burst sharing after the stage 3 row. The chain stays open while a later
+  // row may still join; the generator's burst is open while it can grow.
+  assign s3_reads = s3_axi && (s3_burst_r.beats != '0);
+
   always_comb begin
     after_open = 1'b0;
     after_last = chain_last_r;
     after_rows = chain_rows_r + 1'b1;
     if (s3_axi) begin
       after_last = s3_last_beat_r;
-      after_rows = (s3_burst_r.joins && !s3_multi_r) ? chain_rows_r + 1'b1 : 1;
-      after_open = !s3_align_r.last && (s3_last_beat_r[BLOCK_BEATS_W-1:0] != '1) &&
-          (after_rows < ($bits(after_rows))'(MERGE_ROWS));
+      if (s3_reads && !(s3_burst_r.joins && !s3_multi_r)) begin
+        after_rows = 1;
+      end
+      after_open = !s3_align_r.last && (after_rows < ($bits(after_rows))'(MERGE_ROWS));
     end else if (chain_open_r) begin
       after_open = !s3_align_r.last && (after_rows < ($bits(after_rows))'(MERGE_ROWS));
     end
   end
 
-  // Whether the stage 2 row joins the burst left open before it
+  // Whether the stage 2 row joins the chain left open before it
   assign base_open = s3_valid_r ? after_open : chain_open_r;
   assign base_last = s3_valid_r ? after_last : chain_last_r;
   assign distance = s2_burst_r.beat[BLOCK_BEATS_W-1:0] - base_last[BLOCK_BEATS_W-1:0];
@@ -266,11 +276,17 @@ module pnp_dma_ldrow
       (s2_burst_r.beat[BEAT_AW-1:BLOCK_BEATS_W] == base_last[BEAT_AW-1:BLOCK_BEATS_W]) &&
       (s2_burst_r.beat[BLOCK_BEATS_W-1:0] >= base_last[BLOCK_BEATS_W-1:0]) &&
       (distance <= BLOCK_BEATS_W'(GAP_BEATS + 1));
+  assign shared = joins && (distance == '0);
 
-  // The burst closes after the stage 3 row unless a later row can still join
+  // A row that starts in the shared beat reads from the beat after it, which
+  // starts a new burst when the shared beat ends its block
+  assign read_beats = s2_burst_r.beats - ELEMS_W'(shared);
+  assign read_low = s2_burst_r.beat[BLOCK_BEATS_W-1:0] + BLOCK_BEATS_W'(shared);
+
+  // The chain closes after the stage 3 row unless a later row can still join
   assign s3_close = !after_open || (s2_valid_r && s2_axi && !joins);
-  assign s3_marker = !s3_axi && chain_open_r && s3_close && !s3_align_r.has_data;
-  assign s3_burst_push = s3_align_r.has_data || s3_marker;
+  assign s3_marker = !s3_reads && burst_open_r && s3_close;
+  assign s3_burst_push = s3_reads || (s3_align_r.has_data && s3_burst_r.spad_src) || s3_marker;
 
   always_comb begin
     s3_burst_out = s3_burst_r;
@@ -288,14 +304,16 @@ module pnp_dma_ldrow
   always_ff @(posedge i_clk) begin
     if (s2_go) begin
       s3_align_r <= s2_align_r;
-      s3_align_r.reuse <= joins && (distance == '0);
-      s3_align_r.gap <= (joins && (distance != '0)) ? 2'(distance - 1'b1) : '0;
+      s3_align_r.reuse <= shared;
+      s3_align_r.gap <= (joins && !shared) ? 2'(distance - 1'b1) : '0;
       s3_task_r <= s2_task_r;
       s3_burst_r <= s2_burst_r;
-      s3_burst_r.joins <= joins;
+      s3_burst_r.beat <= s2_burst_r.beat + BEAT_AW'(shared);
+      s3_burst_r.beats <= read_beats;
+      s3_burst_r.joins <= joins && !(shared && (base_last[BLOCK_BEATS_W-1:0] == '1));
       s3_last_beat_r <= s2_burst_r.beat + BEAT_AW'(s2_burst_r.beats) - 1'b1;
-      s3_multi_r <= (s2_burst_r.beat[BLOCK_BEATS_W-1:0] + BLOCK_BEATS_W'(s2_burst_r.beats - 1'b1)
-          < s2_burst_r.beat[BLOCK_BEATS_W-1:0]) || (s2_burst_r.beats > ELEMS_W'(1 << BLOCK_BEATS_W));
+      s3_multi_r <= ((ELEMS_W + 1)'(read_low) + (ELEMS_W + 1)'(read_beats)) >
+          (ELEMS_W + 1)'(1 << BLOCK_BEATS_W);
     end
   end
 
@@ -303,9 +321,15 @@ module pnp_dma_ldrow
     if (!i_rst_n) begin
       chain_open_r <= 1'b0;
       chain_rows_r <= '0;
+      burst_open_r <= 1'b0;
     end else if (s3_go) begin
       chain_open_r <= after_open && !s3_close;
       chain_rows_r <= after_rows;
+      if (s3_reads) begin
+        burst_open_r <= !s3_close && (s3_last_beat_r[BLOCK_BEATS_W-1:0] != '1);
+      end else if (s3_marker) begin
+        burst_open_r <= 1'b0;
+      end
     end
   end
 
@@ -383,6 +407,9 @@ module pnp_dma_ldrow
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r && s3_burst_r.joins |->
                    s3_axi && (s3_align_r.gap <= 2'(GAP_BEATS)) && !(s3_align_r.reuse && s3_align_r.gap != '0))
   else $error("pnp_dma_ldrow: joining row with a bad gap");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_go && s3_reads && s3_burst_r.joins |->
+                   burst_open_r)
+  else $error("pnp_dma_ldrow: row joins a burst that is closed");
 
 endmodule
 

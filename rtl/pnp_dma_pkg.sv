@@ -26,6 +26,7 @@ package pnp_dma_pkg;
     addr_t ext_row;
     spad_addr_t sp_row;
     logic in_image;
+    logic plane_last;
     logic last;
   } row_t;
 
@@ -57,26 +58,26 @@ package pnp_dma_pkg;
     idx_t desc_idx;
     units_t pre_units;
     units_t end_units;
+    bytes_t first_byte;
+    bytes_t last_byte;
     elems_t elems;
     elems_t row_words;
+    region_t sp;
     logic [WBUF_AW-1:0] lin_dst;
     logic [7:0] pad_byte;
   } ld_align_task_t;
 
-  // Row of a load, as the realigner sees it. Element e holds source beat
-  // first_beat + e, and chunk c is built from elements c and c + 1. A row
-  // that shares a burst with the row before drops gap beats first, or takes
-  // its first beat from that row (reuse).
+  // Row of a load, as the realigner queues it. A row that shares a burst with
+  // the row before drops gap beats first, or takes its first beat from that
+  // row (reuse).
   typedef struct packed {
     logic skip;
+    logic plane_last;
     logic last;
     logic has_data;
     logic reuse;
     logic [1:0] gap;
     logic [OFFSET_W-1:0] shift;
-    elems_t real_first;
-    elems_t real_last;
-    spad_addr_t sp_row;
   } ld_align_row_t;
 
   // Row of a store for the scratchpad reader

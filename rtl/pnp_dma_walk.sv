@@ -192,6 +192,7 @@ module pnp_dma_walk
       out_row_r.sp_row <= sp_row_r;
       out_row_r.in_image <= walk_linear ||
           (!y_r[DIM_W+1] && (y_r < (DIM_W + 2)'(walk_task_r.img_h)));
+      out_row_r.plane_last <= walk_last_row;
       out_row_r.last <= walk_last_row && walk_last_plane;
     end
   end

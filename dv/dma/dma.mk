@@ -2,7 +2,8 @@
 
 DMA_TB_F := dv/dma/pnp_dma_tb.f
 DMA_BUILD := $(BUILD)/dma
-DMA_VL_TESTS := load linear store spad mixed stress fullbuf errors reset abort drop bandwidth
+DMA_VL_TESTS := load linear store spad mixed stress fullbuf errors reset abort drop bandwidth \
+	short short_errors drop_at_issue
 
 .PHONY: dma-test dma-bw dma-verilate
 
@@ -10,10 +11,12 @@ DMA_VL_TESTS := load linear store spad mixed stress fullbuf errors reset abort d
 dma-test:
 	SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/run_tests.py --lists dv/dma/tests.list --out $(DMA_BUILD)/test
 
-# Read bandwidth on a 1 MiB box at 200-cycle read latency; fails under 90%
+# Read bandwidth on a 1 MiB box at 200-cycle read latency (fails under 90%),
+# and on a box of 7-pixel rows at 150- and 200-cycle latency
 dma-bw:
-	SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/run_tests.py --lists dv/dma/tests.list --filter dma_bw --out $(DMA_BUILD)/bw
+	SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/run_tests.py --lists dv/dma/tests.list --filter _bw --jobs 3 --out $(DMA_BUILD)/bw
 	@grep -h "DMA read bandwidth" $(DMA_BUILD)/bw/dma_bw.s1.log
+	@grep -h "DMA short-row read" $(DMA_BUILD)/bw/dma_short_bw150.s1.log $(DMA_BUILD)/bw/dma_short_bw200.s1.log
 
 # The same testbench built and run under Verilator, one seed a test
 dma-verilate:

@@ -197,3 +197,114 @@ task automatic model_check(string what);
       "check %s: %0d scratchpad words, %0d memory bytes, %0d weight and %0d parameter words, %0d mismatches",
       what, exp_spad.num(), exp_mem.num(), exp_wbuf.num(), exp_pbuf.num(), bad);
 endtask
+
+// Expected read bursts of loads from memory, from the burst rules of the
+// specification: 512-byte blocks, rows that share a burst, at most 16 rows
+longint unsigned exp_ar_addr[$];
+int unsigned exp_ar_len[$];
+
+function automatic void emit_burst(longint unsigned first_beat, longint unsigned last_beat);
+  exp_ar_addr.push_back(first_beat * 32);
+  exp_ar_len.push_back(int'(last_beat - first_beat));
+endfunction
+
+// One row with bytes to read; walk is its position in the walk
+function automatic void burst_row(longint unsigned first_byte, longint unsigned last_byte,
+                                  longint walk, ref bit open, ref longint unsigned start,
+                                  ref longint unsigned prev_last, ref longint start_row);
+  longint unsigned first;
+  longint unsigned last;
+  bit joins;
+  first = first_byte >> 5;
+  last  = last_byte >> 5;
+  joins = open && (first >> 4) == (prev_last >> 4) && first >= prev_last &&
+      first - prev_last <= 3 && walk - start_row + 1 <= 16;
+  if (!joins) begin
+    if (open) emit_burst(start, prev_last);
+    start = first;
+    start_row = walk;
+  end else if (first == prev_last) begin
+    // The shared beat is read once; a row that goes on past the end of its
+    // block starts a new burst there
+    first++;
+    if (first <= last && (first >> 4) != (start >> 4)) begin
+      emit_burst(start, prev_last);
+      start = first;
+      start_row = walk;
+    end
+  end
+  while ((last >> 4) != (start >> 4)) begin
+    emit_burst(start, start | 15);
+    start = (start | 15) + 1;
+    start_row = walk;
+  end
+  open = 1'b1;
+  prev_last = last;
+endfunction
+
+function automatic void model_bursts(dma_task_t t);
+  bit open;
+  longint unsigned start;
+  longint unsigned prev_last;
+  longint start_row;
+  longint walk;
+  longint x_lo;
+  longint x_hi;
+  longint y;
+  longint unsigned row_base;
+  int pixel_bytes;
+  if (t.spad_ext) return;
+  open = 1'b0;
+  start = 0;
+  prev_last = 0;
+  start_row = 0;
+  if (t.kind == TASK_LOAD_WGT || t.kind == TASK_LOAD_PAR) begin
+    if (t.lin_words != 0) begin
+      burst_row(t.ext_addr, t.ext_addr + 32 * t.lin_words - 1, 0, open, start, prev_last,
+                start_row);
+    end
+  end else begin
+    pixel_bytes = t.fp16 ? 16 : 8;
+    walk = 0;
+    x_lo = (longint'(t.x0) < 0) ? 0 : longint'(t.x0);
+    x_hi = (longint'(t.x0) + t.cols > t.img_w) ? longint'(t.img_w) : longint'(t.x0) + t.cols;
+    for (int p = 0; p < t.planes; p++) begin
+      for (int r = 0; r < t.rows; r++) begin
+        y = longint'(t.y0) + r;
+        if (y >= 0 && y < t.img_h && x_hi > x_lo) begin
+          row_base = t.ext_addr + longint'(p) * t.ext_plane_pitch + y * t.ext_row_pitch;
+          burst_row(row_base + x_lo * pixel_bytes, row_base + x_hi * pixel_bytes - 1, walk, open,
+                    start, prev_last, start_row);
+        end
+        walk++;
+      end
+    end
+  end
+  if (open) emit_burst(start, prev_last);
+endfunction
+
+// Compare the read bursts issued since first with the expected list
+task automatic check_bursts(string what, int first);
+  int bad;
+  int seen;
+  bad  = 0;
+  seen = ar_addr_seen.size() - first;
+  if (seen != exp_ar_addr.size()) begin
+    $display("ERROR %s: %0d read bursts issued, %0d expected", what, seen, exp_ar_addr.size());
+    bad++;
+  end
+  for (int i = 0; i < seen && i < exp_ar_addr.size(); i++) begin
+    if (ar_addr_seen[first+i] != addr_t'(exp_ar_addr[i]) || ar_len_seen[first+i] != exp_ar_len[i]) begin
+      if (bad < 8) begin
+        $display("ERROR %s: read burst %0d at %h length %0d, expected %h length %0d", what, i,
+                 ar_addr_seen[first+i], ar_len_seen[first+i] + 1, exp_ar_addr[i],
+                 exp_ar_len[i] + 1);
+      end
+      bad++;
+    end
+  end
+  if (bad != 0) errors++;
+  $display("check %s: %0d read bursts, %0d mismatches", what, seen, bad);
+  exp_ar_addr.delete();
+  exp_ar_len.delete();
+endtask

@@ -623,6 +623,222 @@ task automatic run_bandwidth();
   end
 endtask
 
+// Box of short rows as deep layers load them: 7 or 14 pixels, a row pitch
+// with a gap after each row, padding or a narrower box, several planes
+task automatic make_short_box(output dma_task_t t, input bit fp16, input int width,
+                              input int gap_bytes, input bit pad);
+  int pixel_bytes;
+  int row_words;
+  longint unsigned base;
+  t = '0;
+  t.kind = TASK_LOAD_ACT;
+  t.fp16 = fp16;
+  t.desc_idx = idx_t'(task_count);
+  t.slot = slot_e'(task_count % SLOTS);
+  task_count++;
+  pixel_bytes = fp16 ? 16 : 8;
+  t.img_w = 16'(width);
+  t.img_h = 16'($urandom_range(3, 9));
+  if (pad) begin
+    t.x0 = -17'sd1 - 17'($urandom_range(0, 1));
+    t.y0 = -17'sd1 - 17'($urandom_range(0, 1));
+    t.cols = 16'(width + 2 + $urandom_range(0, 3));
+    t.rows = 16'(t.img_h + 2 + $urandom_range(0, 2));
+  end else begin
+    t.x0 = 17'($urandom_range(0, 2));
+    t.y0 = 17'($urandom_range(0, 1));
+    t.cols = 16'(width - t.x0 - $urandom_range(0, 2));
+    t.rows = 16'(t.img_h - t.y0);
+  end
+  t.planes = 11'($urandom_range(1, 6));
+  t.ext_row_pitch = width * pixel_bytes + gap_bytes;
+  t.ext_plane_pitch = t.img_h * t.ext_row_pitch + ($urandom_range(1) ? 0 : $urandom_range(1, 100));
+  base = next_mem() + $urandom_range(0, 4095);
+  t.ext_addr = addr_t'(base);
+  fill_mem(base, t.planes * t.ext_plane_pitch);
+  row_words = fp16 ? t.cols : (t.cols + 1) / 2;
+  t.sp.row_pitch = 16'(row_words + $urandom_range(0, 3));
+  t.sp.plane_pitch = 16'(t.rows * t.sp.row_pitch + $urandom_range(0, 5));
+  t.sp.base = next_spad(t.planes * t.sp.plane_pitch);
+  t.pad_value = 16'($urandom);
+endtask
+
+// Gap after each row: none, inside one beat, one or two whole beats, or more
+function automatic int pick_gap();
+  int gaps[8] = '{0, 8, 16, 40, 64, 72, 100, 136};
+  return gaps[$urandom_range(7)];
+endfunction
+
+// Short-row boxes: data against the model, bursts against the burst rules
+task automatic run_short(string what, int loads);
+  dma_task_t t;
+  int first;
+  model_clear();
+  first = ar_addr_seen.size();
+  for (int i = 0; i < loads; i++) begin
+    make_short_box(t, $urandom_range(3) == 0, $urandom_range(1) ? 7 : 14, pick_gap(),
+                   $urandom_range(1));
+    model_bursts(t);
+    issue(t);
+  end
+  wait_done(what);
+  model_check(what);
+  check_bursts(what, first);
+endtask
+
+// Expected burst that holds a byte
+function automatic longint unsigned burst_of(longint unsigned addr);
+  foreach (exp_ar_addr[i]) begin
+    if (addr >= exp_ar_addr[i] && addr < exp_ar_addr[i] + 32 * (exp_ar_len[i] + 1))
+      return exp_ar_addr[i];
+  end
+  return '1;
+endfunction
+
+// One error in a burst that serves several rows: on a gap byte, or on a byte
+// of the second row. Exactly that burst reports, against its descriptor.
+task automatic run_short_error(string what, bit in_gap, bit decerr);
+  dma_task_t t;
+  longint unsigned lo;
+  longint unsigned merged;
+  int first;
+  model_clear();
+  first = ar_addr_seen.size();
+  make_short_box(t, 1'b0, 7, in_gap ? 40 : 0, 1'b0);
+  t.x0 = 0;
+  t.y0 = 0;
+  t.cols = 7;
+  t.rows = t.img_h;
+  model_bursts(t);
+  lo = t.ext_addr + 56 + (in_gap ? $urandom_range(0, 39) : t.ext_row_pitch + $urandom_range(0, 55));
+  merged = burst_of(lo);
+  if (merged == '1 || burst_of(t.ext_addr) != merged) begin
+    $display("ERROR %s: the first two rows do not share a burst in the model", what);
+    errors++;
+  end
+  u_mem.inject_range(lo, lo + 1, 1'b0, decerr);
+  load_q.push_back(t);
+  exp_load_slots.push_back(t.slot);
+  wait_done(what);
+  if (err_code_q.size() != 1) begin
+    $display("ERROR %s: %0d errors reported, expected 1", what, err_code_q.size());
+    errors++;
+  end
+  if (err_addr_q.size() != 0 && err_addr_q[0] != addr_t'(merged)) begin
+    $display("ERROR %s: error address %h, expected the merged burst at %h", what, err_addr_q[0],
+             merged);
+    errors++;
+  end
+  check_error(what, decerr ? ERR_RD_DECERR : ERR_RD_SLVERR, t.desc_idx, lo, lo + 1, 1'b0);
+  check_bursts(what, first);
+  u_mem.clear_injections();
+endtask
+
+// The drop reaches the DMA a cycle after the sequencer raises it, so a burst
+// of the dropped descriptor can issue in the cycle the drop arrives. That
+// burst must drain like any other, and none issues after it.
+task automatic run_drop_at_issue();
+  dma_task_t t;
+  dma_task_t kept[$];
+  dma_task_t dropped[$];
+  longint drop_cycle;
+  int after;
+  int region;
+  int count;
+  model_clear();
+  cons_idx  = idx_t'(task_count);
+  ring_mask = '1;
+  for (int i = 0; i < 4; i++) begin
+    make_short_box(t, 1'b0, 7, pick_gap(), 1'b1);
+    if (i < 2) kept.push_back(t);
+    else dropped.push_back(t);
+  end
+  foreach (kept[i]) issue(kept[i]);
+  foreach (dropped[i]) begin
+    load_q.push_back(dropped[i]);
+    exp_load_slots.push_back(dropped[i].slot);
+  end
+  region = int'((dropped[0].ext_addr - MEM_BASE) / MEM_STRIDE);
+  drop_cycle = -1;
+  for (int c = 0; c < 100000 && drop_cycle < 0; c++) begin
+    @(negedge clk);
+    if (u_dut.u_rd.issue_axi && u_dut.u_rd.burst_idx_r == dropped[0].desc_idx) begin
+      drop_idx   = dropped[0].desc_idx;
+      drop_valid = 1'b1;
+      drop_cycle = cycle;
+      after      = ar_addr_seen.size();
+    end
+  end
+  if (drop_cycle < 0) begin
+    $display("TEST FAILED: no burst of the dropped descriptor was issued");
+    $finish;
+  end
+  wait_done("drop at issue");
+  count = 0;
+  for (int i = after; i < ar_addr_seen.size(); i++) begin
+    if (int'((ar_addr_seen[i] - MEM_BASE) / MEM_STRIDE) >= region) count++;
+  end
+  $display("check drop at issue: drop raised in cycle %0d, %0d read bursts of dropped descriptors from then on",
+           drop_cycle, count);
+  if (count != 1) begin
+    $display("ERROR drop at issue: expected only the burst issued with the drop");
+    errors++;
+  end
+  exp_spad.delete();
+  exp_spad_mask.delete();
+  exp_mem.delete();
+  foreach (kept[i]) model_load(kept[i]);
+  check_kept("drop at issue");
+  @(negedge clk);
+  clear = 1'b1;
+  @(negedge clk);
+  clear = 1'b0;
+  drop_valid = 1'b0;
+endtask
+
+// Read bandwidth on 7-pixel INT8 rows as a deep layer loads them: a 7x7
+// image of 256 channel blocks, dense in memory, one pad pixel at each side
+task automatic run_short_bandwidth(int latency);
+  dma_task_t t;
+  int first;
+  longint cycles;
+  real bus;
+  real useful;
+  model_clear();
+  t = '0;
+  t.kind = TASK_LOAD_ACT;
+  t.slot = SLOT_IN0;
+  t.img_w = 7;
+  t.img_h = 7;
+  t.x0 = -17'sd1;
+  t.y0 = -17'sd1;
+  t.cols = 10;
+  t.rows = 10;
+  t.planes = 256;
+  t.ext_addr = addr_t'(MEM_BASE + 32'h1234);
+  t.ext_row_pitch = 56;
+  t.ext_plane_pitch = 392;
+  t.sp.base = '0;
+  t.sp.row_pitch = 8;
+  t.sp.plane_pitch = 80;
+  t.pad_value = 16'h0033;
+  fill_mem(t.ext_addr, 256 * 392);
+  first_ar_cycle = -1;
+  r_beats = 0;
+  first = ar_addr_seen.size();
+  model_bursts(t);
+  issue(t);
+  wait_done("short rows");
+  model_check("short rows");
+  check_bursts("short rows", first);
+  cycles = last_r_cycle - first_ar_cycle + 1;
+  bus = real'(r_beats) / real'(cycles);
+  useful = real'(256 * 7 * 56) / (32.0 * real'(cycles));
+  $display(
+      "DMA short-row read, %0d-cycle latency: %0d bursts, %0d beats in %0d cycles from the first AR to the last R beat: bus %0.1f%%, image bytes %0.1f%% of 32 bytes a cycle",
+      latency, ar_addr_seen.size() - first, r_beats, cycles, 100.0 * bus, 100.0 * useful);
+endtask
+
 // Test sequence
 initial begin
   int batches;
@@ -738,6 +954,29 @@ initial begin
       memory_setup(200, 4, 0, 1'b0, 1'b0);
       spad_gnt_pct = 100;
       run_bandwidth();
+    end
+    "short_bandwidth": begin
+      int latency;
+      if (!$value$plusargs("latency=%d", latency)) latency = 200;
+      memory_setup(latency, 4, 0, 1'b0, 1'b0);
+      spad_gnt_pct = 100;
+      run_short_bandwidth(latency);
+    end
+    "short": begin
+      memory_setup(40, 4, 20, 1'b1, 1'b1);
+      for (int b = 0; b < batches; b++) run_short($sformatf("short batch %0d", b), 6);
+    end
+    "short_errors": begin
+      memory_setup(20, 4, 20, 1'b1, 1'b1);
+      run_short_error("error on a gap beat", 1'b1, 1'b0);
+      run_short_error("error on a joined row", 1'b0, 1'b1);
+      run_short_error("decode error on a gap beat", 1'b1, 1'b1);
+      run_short("after short-row errors", 4);
+    end
+    "drop_at_issue": begin
+      memory_setup(30, 30, 20, 1'b1, 1'b1);
+      run_drop_at_issue();
+      run_short("after drop at issue", 4);
     end
     default: begin
       $display("TEST FAILED: unknown test %s", test_name);
