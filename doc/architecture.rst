@@ -201,15 +201,41 @@ models are used in simulation. Synthesis maps them to the ASAP7 macros.
 DMA
 ---
 
-The read engine takes descriptor fetches ahead of load tasks. Each burst
-takes one of 16 read slots of 512 bytes at issue, and its ARID is the slot
-number, so the slave may answer in any order and interleave beats. Completed
-bursts retire in issue order through one byte realigner, which shifts the
-bytes to the destination's alignment, inserts pad pixels for columns and rows
-outside the image and writes whole words. The write engine reads whole words
-from the OUT region, shifts them to the destination bytes and stages a burst
-before it issues AW, so W never waits on the scratchpad once a burst is
-issued.
+The read engine takes descriptor fetches ahead of load tasks. A load task
+passes through a row walker, a row splitter, the burst generator and the read
+slots, and its data comes back through the byte realigner.
+
+The row walker emits one row of the box a cycle. The row splitter works out
+which beats of memory each row needs and decides, one row ahead, whether the
+next row shares the current burst under the rules of the interface
+specification (Load bursts). It queues each row twice: a burst entry for the
+generator and a compact entry of 12 bits (shift, gap, reuse and flags) for the
+realigner. The realigner's queue holds 256 rows, so that rows of 56 bytes
+still keep all 16 read slots busy. The splitter hands a row on only when it
+knows the next one, and a burst serves at most 16 rows of the walk, so the
+rows of the burst still open never fill the realigner's queue, and a marker
+entry closes a burst that pad rows leave open.
+
+The generator cuts each row at 512-byte block ends and adds a joining row to
+the open burst. A closed burst takes one of 16 read slots of 512 bytes at
+issue, and its ARID is the slot number, so the slave may answer in any order
+and interleave beats. A burst of a dropped descriptor takes its slot without
+an AR and retires at once with undefined data, so the realigner still gets
+every beat its rows expect.
+
+Completed bursts retire in issue order, one beat a cycle, through one byte
+realigner. It rebuilds each row's scratchpad address and beat range from the
+task, drops the gap beats in front of a joining row (one cycle for up to two
+beats) and takes a shared first beat from the row before. A held beat per
+source lets the first chunk of a row take two beats, so rows follow each
+other without an idle cycle, and the realigner writes one chunk of two
+scratchpad words a cycle, with pad pixels for columns and rows outside the
+image. A row whose beats outnumber its chunks costs one more cycle, because
+the read buffer delivers one beat a cycle.
+
+The write engine reads whole words from the OUT region, shifts them to the
+destination bytes and stages a burst before it issues AW, so W never waits on
+the scratchpad once a burst is issued.
 
 Errors, abort and reset
 -----------------------

@@ -30,7 +30,7 @@ Weaknesses
    * - Post-processing write lanes
      - the post-processing uses two of its four scratchpad write lanes in INT8, so grant stalls are absorbed less well than they could be.
    * - DMA short rows
-     - each row costs the realigner one extra cycle and the burst generator one idle cycle, so boxes of short rows run well below the full read bandwidth. Only the long-box figure is measured, and write bandwidth is not measured.
+     - a box of 7-pixel INT8 rows (a 7x7 image of 256 channel blocks with one pad pixel at each side) is read in 209 shared bursts but reaches only 42.5% of the read bandwidth at 150-cycle latency and 42.0% at 200 (``make dma-bw``). The realigner is the limit: each row of 10 pixels writes 5 scratchpad words in 3 chunks, one chunk a cycle, pad rows included. Write bandwidth is not measured.
    * - Descriptors in flight
      - the command processor keeps at most 8 handed-over descriptors that have not completed; the next hand-over waits.
    * - No load lookahead across layers
