@@ -202,6 +202,10 @@ endtask
 // specification: 512-byte blocks, rows that share a burst, at most 16 rows
 longint unsigned exp_ar_addr[$];
 int unsigned exp_ar_len[$];
+int model_joined;
+int model_shared;
+int model_inside;
+int model_row_limit;
 
 function automatic void emit_burst(longint unsigned first_beat, longint unsigned last_beat);
   exp_ar_addr.push_back(first_beat * 32);
@@ -219,6 +223,12 @@ function automatic void burst_row(longint unsigned first_byte, longint unsigned 
   last  = last_byte >> 5;
   joins = open && (first >> 4) == (prev_last >> 4) && first >= prev_last &&
       first - prev_last <= 3 && walk - start_row + 1 <= 16;
+  if (joins) model_joined++;
+  if (joins && first == prev_last) model_shared++;
+  if (joins && first == prev_last && last == first) model_inside++;
+  if (open && (first >> 4) == (prev_last >> 4) && first >= prev_last && first - prev_last <= 3 &&
+      walk - start_row + 1 > 16)
+    model_row_limit++;
   if (!joins) begin
     if (open) emit_burst(start, prev_last);
     start = first;
@@ -304,7 +314,13 @@ task automatic check_bursts(string what, int first);
     end
   end
   if (bad != 0) errors++;
-  $display("check %s: %0d read bursts, %0d mismatches", what, seen, bad);
+  $display(
+      "check %s: %0d read bursts, %0d mismatches; %0d rows joined a burst, %0d in a shared beat, %0d inside it, %0d held back by the row limit",
+      what, seen, bad, model_joined, model_shared, model_inside, model_row_limit);
+  model_joined = 0;
+  model_shared = 0;
+  model_inside = 0;
+  model_row_limit = 0;
   exp_ar_addr.delete();
   exp_ar_len.delete();
 endtask

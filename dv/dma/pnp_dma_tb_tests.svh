@@ -644,10 +644,15 @@ task automatic make_short_box(output dma_task_t t, input bit fp16, input int wid
     t.y0 = -17'sd1 - 17'($urandom_range(0, 1));
     t.cols = 16'(width + 2 + $urandom_range(0, 3));
     t.rows = 16'(t.img_h + 2 + $urandom_range(0, 2));
-  end else begin
+  end else if (width > 3) begin
     t.x0 = 17'($urandom_range(0, 2));
     t.y0 = 17'($urandom_range(0, 1));
     t.cols = 16'(width - t.x0 - $urandom_range(0, 2));
+    t.rows = 16'(t.img_h - t.y0);
+  end else begin
+    t.x0 = '0;
+    t.y0 = 17'($urandom_range(0, 1));
+    t.cols = 16'(width);
     t.rows = 16'(t.img_h - t.y0);
   end
   t.planes = 11'($urandom_range(1, 6));
@@ -673,11 +678,15 @@ endfunction
 task automatic run_short(string what, int loads);
   dma_task_t t;
   int first;
+  int width;
+  int widths[5] = '{7, 7, 14, 1, 3};
   model_clear();
   first = ar_addr_seen.size();
   for (int i = 0; i < loads; i++) begin
-    make_short_box(t, $urandom_range(3) == 0, $urandom_range(1) ? 7 : 14, pick_gap(),
-                   $urandom_range(1));
+    // Tiny rows share beats, and fill the 16 rows of a burst
+    width = widths[$urandom_range(4)];
+    make_short_box(t, $urandom_range(3) == 0, width, (width < 4) ? 8 * $urandom_range(0, 1) :
+                   pick_gap(), $urandom_range(1));
     model_bursts(t);
     issue(t);
   end
