@@ -718,8 +718,11 @@ task automatic run_short_error(string what, bit in_gap, bit decerr);
   t.y0 = 0;
   t.cols = 7;
   t.rows = t.img_h;
+  // Keep the first two rows inside one 512-byte block
+  t.ext_addr = (t.ext_addr & ~addr_t'(511)) + addr_t'($urandom_range(0, 512 - 2 * t.ext_row_pitch));
+  fill_mem(t.ext_addr, t.planes * t.ext_plane_pitch);
   model_bursts(t);
-  lo = t.ext_addr + 56 + (in_gap ? $urandom_range(0, 39) : t.ext_row_pitch + $urandom_range(0, 55));
+  lo = t.ext_addr + (in_gap ? 56 + $urandom_range(0, 39) : t.ext_row_pitch + $urandom_range(0, 55));
   merged = burst_of(lo);
   if (merged == '1 || burst_of(t.ext_addr) != merged) begin
     $display("ERROR %s: the first two rows do not share a burst in the model", what);
