@@ -36,7 +36,7 @@ Weaknesses
    * - No load lookahead across layers
      - a layer's first band loads only after the previous layer has issued all its tasks, so back-to-back layers leave the array idle at the boundary. No measured case covers this.
    * - Narrow deep INT8 layer
-     - the 7x7, 2,048-to-512-channel F(2x2) layer of design review finding 9 kept the array busy in 14.5% of its 1,836,916 cycles (``measure_int8_7x7_2048_f2`` in ``make perf``), measured before the streaming order could keep its input. The DMA read engine was the limit: the streaming order loaded the batch's input rows again for every output block, and each 7-pixel input row is an AXI burst of 2 or 3 beats that holds one of the 16 read slots for the 150-cycle read latency. The chunks of 227 and 29 input blocks added a second loss. The streaming order now keeps the input for the band when both IN regions have room for every input block, and splits the 256 input blocks into two chunks of 128. The case generator still places the streaming IN regions back to back with min(BLOCKS, IB) planes, so this case does not keep its input until the generator leaves room for IB planes; the figure has not been measured again. The weights alone allow 71.1% busy at the memory model's 80% read ready. No requirement sets a figure.
+     - the 7x7, 2,048-to-512-channel F(2x2) layer of design review finding 9 kept the array busy in 14.5% of its 1,836,916 cycles (``measure_int8_7x7_2048_f2`` in ``make perf``), measured before the streaming order could keep its input and before load rows shared read bursts. Each 7-pixel input row was then an AXI burst of 2 or 3 beats that held one of the 16 read slots for the 150-cycle read latency. With shared bursts and the streaming order of that time (input loaded again for every output block, chunks of 227 and 29 input blocks) it measured 22.6% of 1,159,187 cycles. The read slots then no longer set the pace, but the realigner, which writes the weights as well, needs by count 7,680 chunk cycles for an output block's input (2,560 rows of 3 chunks, pad rows included) and 4,608 for its weights, against 4,096 cycles of compute. The streaming order now keeps the input for the band when both IN regions have room for every input block, and splits the 256 input blocks into two chunks of 128. The case generator still places the streaming IN regions back to back with min(BLOCKS, IB) planes, so this case does not keep its input until the generator leaves room for IB planes; the figure has not been measured with both changes. The weights alone allow 71.1% busy at the memory model's 80% read ready. No requirement sets a figure.
    * - Kept input at band boundaries
      - with a kept input, the load of the next band's input is queued only after the tiler has queued every task of the current band, and the tiler runs about six tasks ahead of compute. A band input that takes longer to load than those tasks take to compute leaves the array idle at each band boundary. Layers of one band (such as 7x7 and 14x14 deep layers with BAND_ROWS covering the image) are not affected. No measured case covers this.
    * - First F(4x4) tile of a pass
