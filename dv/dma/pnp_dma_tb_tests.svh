@@ -84,7 +84,6 @@ task automatic make_box(output dma_task_t t, input task_kind_e kind, input bit f
   t.sp.plane_pitch = 16'(t.rows * t.sp.row_pitch + $urandom_range(0, 5));
   t.sp.base = next_spad(t.planes * t.sp.plane_pitch);
   t.pad_value = 16'($urandom);
-  t.lane_mask = 8'hff;
   if (kind == TASK_STORE) begin
     for (int w = 0; w < t.planes * t.sp.plane_pitch; w++) begin
       spad[(t.sp.base+w)%SPAD_WORDS] = {$urandom, $urandom, $urandom, $urandom};
