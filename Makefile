@@ -35,7 +35,7 @@ $(CASE_STAMP): $(wildcard dv/model/*.py dv/tests/cases/*.json dv/itx/gen_cases.p
 
 model-check:
 	@echo "test: reference model self-checks"
-	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
+	$(PYTHON) dv/slots.py --run -- $(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
 elab:
 	@mkdir -p $(BUILD)/elab

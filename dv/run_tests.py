@@ -2,17 +2,37 @@
 """Run the registered testbench cases and summarise them."""
 import argparse
 import concurrent.futures
+import contextlib
 import glob
 import json
 import os
 import shlex
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import slots  # noqa: E402
+
 PASS_MARK = "TEST PASSED"
 FAIL_MARKS = ("TEST FAILED", "ERROR", "FATAL", "Error", "error:", "Assertion failed", "$fatal")
+
+# Wall-clock limit of a case. The hang check is the testbench's cycle watchdog,
+# so the limit only stops a simulator that has stalled. A top-level case may run
+# its whole cycle budget at a quarter of the rate that the simulator reached on a
+# busy 8-processor machine (about 1,000 cycles a second), after a floor that
+# holds the compile. A unit bench has no budget that the runner can read and
+# takes a fixed limit, many times the length of the longest one.
+SIM_RATE = 250.0
+LIMIT_FLOOR = 600.0
+LIMIT_UNBUDGETED = 1800.0
+SCRIPT_WAITS = {"wait_irq": 2, "wait_reg": 4, "wait_outstanding": 3, "idle": 1, "reset": 1,
+                "reset_dut_only": 1}
+SCRIPT_LINE_CYCLES = 16
 
 
 def read_lists(pattern):
@@ -43,36 +63,81 @@ def read_known(path):
     return known
 
 
-def run_case(case, template, outdir, timeout):
+def case_folder(case):
+    """Generated folder of a top-level case, or None."""
+    for word in case[5].split():
+        if word.startswith("+case="):
+            return os.path.join(ROOT, word[len("+case="):])
+    return None
+
+
+def cycle_budget(case):
+    """Most cycles that the testbench can run for the case, or None for a unit bench.
+
+    Each wait of the script fails at its own cycle limit, so the sum of the waits
+    bounds the run. The testbench's watchdog may stop it sooner."""
+    folder = case_folder(case)
+    script = os.path.join(folder, "script.txt") if folder else ""
+    if not os.path.exists(script):
+        return None
+    total = 0
+    for line in open(script):
+        words = line.split("#", 1)[0].split()
+        if not words:
+            continue
+        field = SCRIPT_WAITS.get(words[0])
+        total += SCRIPT_LINE_CYCLES
+        if field is not None and len(words) > field:
+            total += int(words[field])
+    return total
+
+
+def wall_limit(case, rate=SIM_RATE, floor=LIMIT_FLOOR, unbudgeted=LIMIT_UNBUDGETED):
+    """Wall-clock limit of a case in seconds, from its cycle budget."""
+    cycles = cycle_budget(case)
+    if cycles is None:
+        return unbudgeted
+    return max(floor, floor + cycles / rate)
+
+
+def run_case(case, template, outdir, timeout, budget=None, stop=None):
+    """Run one case in a slot of the budget; timeout is its wall-clock limit in seconds.
+
+    Returns (name, ok, seconds, log), or None when stop was set before a slot came free."""
     name, flist, top, dut, seed, args = case
     cmd = template.format(filelist=flist, top=top, seed=seed, dut=dut, args=args)
     log = os.path.join(outdir, name + ".log")
-    start = time.time()
-    try:
-        proc = subprocess.run(shlex.split(cmd), cwd=ROOT, capture_output=True, text=True, timeout=timeout)
-        text = proc.stdout + proc.stderr
-        code = proc.returncode
-    except subprocess.TimeoutExpired as exc:
-        text = (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
-        text += f"\nwall-clock time-out after {timeout} s\n"
-        code = -1
+    with budget.take() if budget else contextlib.nullcontext():
+        if stop is not None and stop.is_set():
+            return None
+        start = time.time()
+        # Run in a session of its own, so that a limit hit stops the simulator's children too
+        proc = subprocess.Popen(shlex.split(cmd), cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, errors="replace", start_new_session=True)
+        try:
+            text, _ = proc.communicate(timeout=timeout)
+            code = proc.returncode
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            text, _ = proc.communicate()
+            text += f"\nwall-clock limit of {timeout:.0f} s hit\n"
+            code = -1
+        secs = time.time() - start
     with open(log, "w") as handle:
         handle.write(cmd + "\n" + text)
     ok = code == 0 and PASS_MARK in text and not any(m in text for m in FAIL_MARKS)
-    return name, ok, time.time() - start, log
+    return name, ok, secs, log
 
 
 def expected_seconds(case, last):
     """Time of the case in the last run, or a guess from the size of its generated inputs."""
     if case[0] in last:
         return last[case[0]]
-    for word in case[5].split():
-        if word.startswith("+case="):
-            folder = os.path.join(ROOT, word[len("+case="):])
-            if os.path.isdir(folder):
-                size = sum(os.path.getsize(os.path.join(path, name))
-                           for path, _, names in os.walk(folder) for name in names)
-                return 10.0 + size / 50000.0
+    folder = case_folder(case)
+    if folder and os.path.isdir(folder):
+        size = sum(os.path.getsize(os.path.join(path, name))
+                   for path, _, names in os.walk(folder) for name in names)
+        return 10.0 + size / 50000.0
     return 10.0
 
 
@@ -81,9 +146,12 @@ def main():
     parser.add_argument("--lists", default="dv/**/tests.list")
     parser.add_argument("--known", default="dv/tests/known_failing.list")
     parser.add_argument("--out", default="build/test")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=0,
+                        help="cases at once (default every slot of the budget, or every processor)")
+    parser.add_argument("--timeout", type=float, default=0,
+                        help="wall-clock limit of every case in seconds (default from each cycle budget)")
     parser.add_argument("--filter", default="")
+    parser.add_argument("--slowest", type=int, default=10, help="slowest cases listed at the end")
     parser.add_argument("--stop-on-fail", action="store_true",
                         help="start no further case after the first unexpected failure")
     opts = parser.parse_args()
@@ -96,6 +164,10 @@ def main():
     known = read_known(os.path.join(ROOT, opts.known))
     outdir = os.path.join(ROOT, opts.out)
     os.makedirs(outdir, exist_ok=True)
+    budget = slots.Slots(opts.jobs or os.cpu_count() or 2)
+    jobs = min(opts.jobs or budget.count, budget.count)
+    print(f"test: {len(cases)} cases, {min(jobs, len(cases))} at a time on {budget.describe()}", flush=True)
+
     # Start the longest cases first, so that none of them is left running alone at the end
     times_path = os.path.join(outdir, "times.json")
     try:
@@ -105,15 +177,17 @@ def main():
     if not opts.stop_on_fail:
         cases.sort(key=lambda c: -expected_seconds(c, last))
     times = dict(last)
+    ran = {}
     passed = failed = xfail = xpass = 0
-    skipped = 0
-    with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
-        futures = [pool.submit(run_case, c, template, outdir, opts.timeout) for c in cases]
+    stop = threading.Event()
+    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+        futures = [pool.submit(run_case, c, template, outdir, opts.timeout or wall_limit(c), budget, stop)
+                   for c in cases]
         for future in concurrent.futures.as_completed(futures):
-            if future.cancelled():
+            if future.cancelled() or future.result() is None:
                 continue
             name, ok, secs, log = future.result()
-            times[name] = secs
+            times[name] = ran[name] = secs
             base = name.rsplit(".s", 1)[0]
             if base in known:
                 state = "XPASS" if ok else "XFAIL"
@@ -123,13 +197,31 @@ def main():
                 state = "PASS" if ok else "FAIL"
                 passed += ok
                 failed += not ok
-            print(f"{state:5} {name} ({secs:.0f} s){'' if ok else '  log: ' + os.path.relpath(log, ROOT)}", flush=True)
-            if opts.stop_on_fail and failed and not skipped:
-                skipped = sum(f.cancel() for f in futures)
+            note = ""
+            if not ok:
+                with open(log) as handle:
+                    hit = "wall-clock limit of" in handle.read()[-200:]
+                note = f"  {'wall-clock limit hit, ' if hit else ''}log: {os.path.relpath(log, ROOT)}"
+            print(f"{state:5} {name} ({secs:.0f} s){note}", flush=True)
+            if opts.stop_on_fail and failed and not stop.is_set():
+                stop.set()
+                for other in futures:
+                    other.cancel()
+    budget.close()
     with open(times_path, "w") as handle:
         json.dump(times, handle, indent=1, sort_keys=True)
+    skipped = len(cases) - len(ran)
     if skipped:
         print(f"stopped after the first failure: {skipped} cases not run")
+
+    # List the slowest cases with their limits
+    slowest = sorted(ran.items(), key=lambda item: -item[1])[:opts.slowest]
+    if slowest:
+        by_name = {c[0]: c for c in cases}
+        print(f"slowest {len(slowest)} cases:")
+        for name, secs in slowest:
+            limit = opts.timeout or wall_limit(by_name[name])
+            print(f"  {secs:6.0f} s  {name}  (limit {limit:.0f} s)")
     print(f"known failing: {xfail} still failing, {xpass} now passing")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0

@@ -17,6 +17,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 sys.path.insert(0, os.path.join(ROOT, "dv", "cov"))
 
 import run_tests  # noqa: E402
+import slots  # noqa: E402
 import cov_report  # noqa: E402
 
 COVER_FILE = "dv/cov/pnp_cover.sv"
@@ -33,6 +34,11 @@ VERILATOR_FLAGS = [
 # -Os cost far more build time for little more speed. Cold code stays at -O0.
 OPT_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
 RUN_FLAGS = "+verilator+rand+reset+2"
+
+# Wall-clock limit of a case, from its cycle budget as in the test runner, at
+# the cycle rate of the coverage build
+COV_RATE = 1000.0
+COV_FLOOR = 600.0
 
 # First guesses for a run without earlier times, in seconds. A top-level case
 # takes roughly in proportion to the size of its generated inputs and results.
@@ -113,15 +119,18 @@ def case_guess(case):
 
 
 class Pool:
-    """Run jobs on a fixed number of slots, the highest priority first.
+    """Run jobs on the slots of a budget, the highest priority first.
 
     A job takes as many slots as it says (a build runs the compiler on several),
     and a running job may queue more jobs. run() returns when nothing is queued
-    or running."""
+    or running. With a shared budget a job may wait for slots that other runners
+    hold, so the pool counts the slots it hands out and the budget counts every
+    runner's."""
 
-    def __init__(self, slots):
-        self.slots = slots
-        self.free = slots
+    def __init__(self, budget):
+        self.budget = budget
+        self.slots = budget.count
+        self.free = budget.count
         self.running = 0
         self.count = 0
         self.queue = []
@@ -148,7 +157,8 @@ class Pool:
 
     def _work(self, cost, work, args):
         try:
-            work(*args)
+            with self.budget.take(cost):
+                work(*args)
         except Exception:  # noqa: BLE001
             with self.cond:
                 self.errors.append(traceback.format_exc())
@@ -206,9 +216,10 @@ def main():
     parser.add_argument("--lists", default="dv/**/tests.list")
     parser.add_argument("--known", default="dv/tests/known_failing.list")
     parser.add_argument("--out", default="build/cov")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
-                        help="processor slots shared by the builds and the cases")
-    parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit of one case")
+    parser.add_argument("--jobs", type=int, default=0,
+                        help="processor slots of a private budget (default every processor)")
+    parser.add_argument("--timeout", type=float, default=0,
+                        help="wall-clock limit of every case in seconds (default from each cycle budget)")
     parser.add_argument("--exclusions", default="dv/cov/exclusions.list")
     parser.add_argument("--skips", default="dv/cov/skipped_benches.list")
     parser.add_argument("--case-skips", default="dv/cov/skipped_cases.list")
@@ -259,9 +270,10 @@ def main():
     for case in cases:
         by_bench.setdefault((case[1], case[2]), []).append(case)
     case_expect = {c[0]: last["cases"].get(c[0]) or case_guess(c) for c in cases}
-    say(f"{len(cases)} cases on {len(by_bench)} testbenches, {opts.jobs} slots")
+    budget = slots.Slots(opts.jobs or os.cpu_count() or 2)
+    say(f"{len(cases)} cases on {len(by_bench)} testbenches, {budget.describe()}")
 
-    pool = Pool(opts.jobs)
+    pool = Pool(budget)
     lock = threading.Lock()
     problems = []
     passed = []
@@ -273,7 +285,8 @@ def main():
         dat = os.path.join(datadir, name + ".dat")
         template = (f"{binary} {RUN_FLAGS} +verilator+seed+{{seed}} "
                     f"+verilator+coverage+file+{dat} {{args}}")
-        _, ok, secs, log = run_tests.run_case(case, template, logdir, opts.timeout)
+        limit = opts.timeout or run_tests.wall_limit(case, COV_RATE, COV_FLOOR)
+        _, ok, secs, log = run_tests.run_case(case, template, logdir, limit)
         if ok and not os.path.exists(dat):
             ok = False
         with lock:
@@ -311,9 +324,10 @@ def main():
         longest = max(case_expect[c[0]] for c in bench_cases)
         # Compile the top level on half the slots, and each unit bench on one,
         # because only the top-level build is on the longest path
-        jobs = max(2, opts.jobs // 2) if key[1] in BUILD_GUESS else 1
+        jobs = max(2, budget.count // 2) if key[1] in BUILD_GUESS else 1
         pool.submit(expect + longest, jobs, build_one, key, jobs)
     pool.run()
+    budget.close()
 
     with open(times_path, "w") as handle:
         json.dump(new_times, handle, indent=1, sort_keys=True)

@@ -10,7 +10,8 @@ FORMAL_SEQ_SRC := pnp_pkg.sv pnp_seq_pkg.sv pnp_fifo.sv pnp_seq_mul.sv pnp_seq_c
 FORMAL_SEQ_DV := dv/formal/pnp_seq_shape.sv dv/formal/pnp_seq_props.sv \
 	dv/formal/pnp_seq_bind.sv dv/formal/pnp_seq_formal.sv
 FORMAL_SBY := cmd seq seq_sb
-FORMAL_JOBS ?= 6
+# Tasks at once; by default every slot of the processor budget
+FORMAL_JOBS ?=
 
 # Layer shapes that the sequencer proofs start from, and the event that ends each prefix
 FORMAL_SHAPE_wino := -G SHAPE_MODE=1 -G SHAPE_IN_C=16 -G SHAPE_OUT_C=8 -G SHAPE_RES=1 -G SHAPE_STREAM=0
@@ -39,12 +40,12 @@ formal-rtl:
 
 # Input traces from reset into each fixed layer, cut at the events named above
 $(FORMAL_OUT)/prefix/%.stamp: formal-rtl
-	cd $(FORMAL_OUT)/rtl && $(PYTHON) $(CURDIR)/dv/formal/prefix_trace.py \
+	cd $(FORMAL_OUT)/rtl && $(PYTHON) $(CURDIR)/dv/slots.py --run -- $(PYTHON) $(CURDIR)/dv/formal/prefix_trace.py \
 	  --read "read_slang -D FORMAL --top pnp_seq_formal -G PREFIX=1 $(FORMAL_SHAPE_$*) $(FORMAL_SEQ_SRC)" \
 	  $(foreach p,$(filter $*_%,$(FORMAL_PREFIXES)), \
 	    --cut $(FORMAL_UNTIL_$(patsubst $*_%,%,$(p)))=$(CURDIR)/$(FORMAL_OUT)/prefix/$(p).yw)
 	touch $@
 
 formal: formal-rtl $(FORMAL_OUT)/prefix/wino.stamp $(FORMAL_OUT)/prefix/stream.stamp
-	$(PYTHON) dv/formal/run_formal.py --out $(FORMAL_OUT) --jobs $(FORMAL_JOBS) \
+	$(PYTHON) dv/formal/run_formal.py --out $(FORMAL_OUT) $(if $(FORMAL_JOBS),--jobs $(FORMAL_JOBS)) \
 	  $(foreach t,$(FORMAL_TASKS),$(FORMAL_OUT)/$(subst :,.sby:,$(t)))

@@ -17,6 +17,9 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+
+import slots  # noqa: E402
 
 
 def skip(folder, names):
@@ -29,7 +32,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="", help="comma-separated units to run (default all in the table)")
     parser.add_argument("--out", default="build/mutants")
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=float, default=0,
+                        help="wall-clock limit of every case in seconds (default the test runner's own)")
     parser.add_argument("--rows", default="", help="comma-separated rows or ranges to run, as M34-M45")
     parser.add_argument("--rev", default="", help="run on this commit instead of the checkout, as HEAD")
     parser.add_argument("--overlay", action="append", default=[],
@@ -40,6 +44,19 @@ def main():
     opts = parser.parse_args()
     if not os.environ.get("SIM_CMD"):
         sys.exit("SIM_CMD is not set")
+
+    # Share one processor budget among the test runs of every mutant: the
+    # budget of the caller, or a private one of every processor
+    budget = slots.Slots(os.cpu_count() or 2)
+    os.environ[slots.ENV] = budget.folder
+    print(f"mutants: {opts.jobs} mutants at once, simulations on {budget.describe()}", flush=True)
+    try:
+        return run_all(opts, budget)
+    finally:
+        budget.close()
+
+
+def run_all(opts, budget):
     rows = list(csv.DictReader(open(TABLE), delimiter="\t"))
     wanted = set(filter(None, opts.units.split(",")))
     rows = [r for r in rows if not wanted or r["unit"] in wanted]
@@ -73,7 +90,9 @@ def main():
 
     def run_tests(work, test, stop_on_fail=False):
         cmd = [sys.executable, "dv/run_tests.py", "--lists", f"dv/{test}/tests.list", "--out", "build/test",
-               "--known", "none", "--timeout", str(opts.timeout), "--jobs", str(opts.test_jobs)]
+               "--known", "none", "--jobs", str(opts.test_jobs)]
+        if opts.timeout:
+            cmd += ["--timeout", str(opts.timeout)]
         if stop_on_fail:
             cmd.append("--stop-on-fail")
         return subprocess.run(cmd, cwd=work, capture_output=True, text=True)
@@ -82,7 +101,8 @@ def main():
     base = os.path.join(ROOT, opts.out, "base")
     copy_tree(base)
     print("mutants: generating the test cases", flush=True)
-    subprocess.run(["make", "-s", "cases", "BUILD=build"], cwd=base, check=True, stdout=subprocess.DEVNULL)
+    with budget.take():
+        subprocess.run(["make", "-s", "cases", "BUILD=build"], cwd=base, check=True, stdout=subprocess.DEVNULL)
     cases = [n for n in os.listdir(os.path.join(base, "build")) if n != "test"]
 
     # Check that every test list passes on the unchanged design, or no failure can count as a kill
@@ -125,7 +145,7 @@ def main():
             for line in text.splitlines():
                 if line.startswith("FAIL") and "log: " in line:
                     log = open(os.path.join(work, line.split("log: ", 1)[1])).read()
-                    compiled = not re.search(r"^\S+:\d+: error:", log, re.M) and "wall-clock time-out" not in log
+                    compiled = not re.search(r"^\S+:\d+: error:", log, re.M) and "wall-clock limit" not in log
                     ran_and_failed = "TEST FAILED" in log or re.search(r"^(ERROR|FATAL): ", log, re.M)
                     if compiled and ran_and_failed:
                         state = "KILLED"
