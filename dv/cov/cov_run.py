@@ -35,9 +35,9 @@ VERILATOR_FLAGS = [
 OPT_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
 RUN_FLAGS = "+verilator+rand+reset+2"
 
-# Wall-clock limit of a case, from its cycle budget as in the test runner, at
-# the cycle rate of the coverage build
-COV_RATE = 1000.0
+# Wall-clock limit of a case, from its cycle budget as in the test runner. The
+# floor and rate are the simulator's, which the coverage build outruns.
+COV_RATE = 250.0
 COV_FLOOR = 600.0
 
 # First guesses for a run without earlier times, in seconds. A top-level case

@@ -101,6 +101,34 @@ runs `make lint`, `make elab`, `make test`, `make formal`, `make coverage`
 and `make mutants`. Which tool runs each step is in `tools/README.rst`. The Python packages are listed
 in `dv/model/requirements.txt`.
 
+After lint, `.ci/run` starts coverage, the proofs and the mutants beside
+`make test`. All of them draw on one budget of processor slots, as many as
+`nproc` reports. Every simulation, proof and model check holds one slot
+while it runs, and a Verilator build holds one slot for each compiler job
+it starts. The budget is a folder of lock files, `build/slots` in the
+clone, named by the environment variable `PNP_SLOTS`, so two runs in two
+clones never share it. When you run a target alone without that variable,
+its runner makes a private budget of every processor (or of `--jobs`).
+You can share one budget among targets that you start by hand:
+
+```
+python3 dv/slots.py --create build/slots --count 8
+export PNP_SLOTS=$PWD/build/slots
+```
+
+The hang check of a top-level case is the testbench's cycle watchdog, and
+each wait of a case's script fails at its own cycle limit. The wall-clock
+limit only stops a stalled simulator. It is 600 s plus the sum of the
+script's wait limits at 250 cycles a second, a quarter of the rate that
+the simulator reached for `tb_top` on a busy 8-processor machine (about
+1,000 cycles a second for `measure_56x56_direct` and
+`strip_wide_f4_960`). No passing case runs past its budget, so every
+limit is at least four times the case's simulation time. A unit
+testbench has a fixed limit of 1,800 s. A case that hits its limit
+fails, and its line says so. `make test` ends with its ten slowest
+cases and their limits, and `dv/tests/tests.list` says which top-level
+cases are long and why they need their size.
+
 ## Layout
 
 | Folder | Contents |
