@@ -17,8 +17,12 @@ lint:
 	@echo "lint: slang on $(SHIP_F)"
 	slang --top pnp_top -f $(SHIP_F)
 
-test: cases model-check
-	SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/run_tests.py --out $(BUILD)/test $(if $(FILTER),--filter $(FILTER))
+# The model's self-checks run beside the cases, in a slot of the same budget
+MODEL_CHECK := $(PYTHON) -m pytest -q -p no:cacheprovider dv/model
+
+test: cases
+	SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/run_tests.py --out $(BUILD)/test $(if $(FILTER),--filter $(FILTER)) \
+		--beside '$(MODEL_CHECK)'
 
 # Generate the cases only when the model, a generator or a case file has changed,
 # so that test and coverage can run side by side on the same cases
@@ -35,7 +39,7 @@ $(CASE_STAMP): $(wildcard dv/model/*.py dv/tests/cases/*.json dv/itx/gen_cases.p
 
 model-check:
 	@echo "test: reference model self-checks"
-	$(PYTHON) dv/slots.py --run -- $(PYTHON) -m pytest -q -p no:cacheprovider dv/model
+	$(PYTHON) dv/slots.py --run -- $(MODEL_CHECK)
 
 elab:
 	@mkdir -p $(BUILD)/elab

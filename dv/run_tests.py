@@ -152,6 +152,8 @@ def main():
                         help="wall-clock limit of every case in seconds (default from each cycle budget)")
     parser.add_argument("--filter", default="")
     parser.add_argument("--slowest", type=int, default=10, help="slowest cases listed at the end")
+    parser.add_argument("--beside", default="",
+                        help="a command run in a slot beside the cases, whose failure fails the run")
     parser.add_argument("--stop-on-fail", action="store_true",
                         help="start no further case after the first unexpected failure")
     opts = parser.parse_args()
@@ -167,6 +169,15 @@ def main():
     budget = slots.Slots(opts.jobs or os.cpu_count() or 2)
     jobs = min(opts.jobs or budget.count, budget.count)
     print(f"test: {len(cases)} cases, {min(jobs, len(cases))} at a time on {budget.describe()}", flush=True)
+
+    # Start the side command, which waits for a slot as a case does
+    beside = None
+    if opts.beside:
+        def run_beside():
+            with budget.take():
+                return subprocess.run(shlex.split(opts.beside), cwd=ROOT, capture_output=True, text=True)
+        print(f"test: {opts.beside}, beside the cases", flush=True)
+        beside = concurrent.futures.ThreadPoolExecutor(1).submit(run_beside)
 
     # Start the longest cases first, so that none of them is left running alone at the end
     times_path = os.path.join(outdir, "times.json")
@@ -207,6 +218,14 @@ def main():
                 stop.set()
                 for other in futures:
                     other.cancel()
+    beside_ok = True
+    if beside:
+        proc = beside.result()
+        beside_ok = proc.returncode == 0
+        print(f"test: {opts.beside}")
+        print((proc.stdout + proc.stderr).rstrip())
+        if not beside_ok:
+            print(f"test: that command failed with exit status {proc.returncode}")
     budget.close()
     with open(times_path, "w") as handle:
         json.dump(times, handle, indent=1, sort_keys=True)
@@ -224,7 +243,7 @@ def main():
             print(f"  {secs:6.0f} s  {name}  (limit {limit:.0f} s)")
     print(f"known failing: {xfail} still failing, {xpass} now passing")
     print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    return 1 if failed or not beside_ok else 0
 
 
 if __name__ == "__main__":
