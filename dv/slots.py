@@ -7,6 +7,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import threading
 import time
 
 # Folder of slot files that .ci/run sets for every runner it starts
@@ -33,6 +34,9 @@ class Slots:
         if not self.names:
             raise SystemExit(f"{folder} holds no slot files")
         self.count = len(self.names)
+        self.turn = threading.Condition()
+        self.tickets = 0
+        self.serving = 0
 
     def close(self):
         if self.private:
@@ -47,6 +51,14 @@ class Slots:
         """Hold count slots (at most the whole budget) for the body of a with block."""
         count = max(1, min(count, self.count))
         held = {}
+
+        # Send the threads of this process to the gate one at a time, in the
+        # order they asked, so that a runner's first jobs start first
+        with self.turn:
+            ticket = self.tickets
+            self.tickets += 1
+            while ticket != self.serving:
+                self.turn.wait()
         try:
             # Gather under the gate lock, so that two runners that each need
             # several slots never hold part of them and wait for each other
@@ -67,6 +79,15 @@ class Slots:
                     if len(held) == count:
                         break
                     time.sleep(0.2)
+        except BaseException:
+            for handle in held.values():
+                handle.close()
+            raise
+        finally:
+            with self.turn:
+                self.serving += 1
+                self.turn.notify_all()
+        try:
             yield len(held)
         finally:
             for handle in held.values():
