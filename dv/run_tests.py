@@ -222,8 +222,8 @@ def main():
     if beside:
         proc = beside.result()
         beside_ok = proc.returncode == 0
-        print(f"test: {opts.beside}")
-        print((proc.stdout + proc.stderr).rstrip())
+        output = (proc.stdout + proc.stderr).rstrip()
+        print(f"test: {opts.beside}" + (f"\n{output}" if output else ""))
         if not beside_ok:
             print(f"test: that command failed with exit status {proc.returncode}")
     budget.close()
