@@ -36,8 +36,9 @@ OPT_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
 RUN_FLAGS = "+verilator+rand+reset+2"
 
 # Wall-clock limit of a case, from its cycle budget as in the test runner. The
-# floor and rate are the simulator's, which the coverage build outruns.
-COV_RATE = 250.0
+# coverage build ran the wide strip cases at about 320 cycles a second on a
+# busy machine, less than half the simulator's rate, so the rate here is lower.
+COV_RATE = 100.0
 COV_FLOOR = 600.0
 
 # First guesses for a run without earlier times, in seconds. A top-level case
