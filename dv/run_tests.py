@@ -23,10 +23,10 @@ FAIL_MARKS = ("TEST FAILED", "ERROR", "FATAL", "Error", "error:", "Assertion fai
 
 # Wall-clock limit of a case. The hang check is the testbench's cycle watchdog,
 # so the limit only stops a simulator that has stalled. A top-level case may run
-# its whole cycle budget at a quarter of the rate that the simulator reached on a
-# busy 8-processor machine (about 1,000 cycles a second), after a floor that
-# holds the compile. A unit bench has no budget that the runner can read and
-# takes a fixed limit, many times the length of the longest one.
+# its whole cycle budget at 250 cycles a second, after a floor that holds the
+# compile. The simulator ran the long cases at 320 to 1,140 cycles a second on a
+# busy 8-processor machine, and a budget is several times the cycles a case takes.
+# A unit bench has no budget that the runner can read and takes a fixed limit.
 SIM_RATE = 250.0
 LIMIT_FLOOR = 600.0
 LIMIT_UNBUDGETED = 1800.0

@@ -119,15 +119,15 @@ export PNP_SLOTS=$PWD/build/slots
 The hang check of a top-level case is the testbench's cycle watchdog, and
 each wait of a case's script fails at its own cycle limit. The wall-clock
 limit only stops a stalled simulator. It is 600 s plus the sum of the
-script's wait limits at 250 cycles a second, a quarter of the rate that
-the simulator reached for `tb_top` on a busy 8-processor machine (about
-1,000 cycles a second for `measure_56x56_direct` and
-`strip_wide_f4_960`). No passing case runs past its budget, so every
-limit is at least four times the case's simulation time. A unit
-testbench has a fixed limit of 1,800 s. A case that hits its limit
-fails, and its line says so. `make test` ends with its ten slowest
-cases and their limits, and `dv/tests/tests.list` says which top-level
-cases are long and why they need their size.
+script's wait limits at 250 cycles a second. In a run of `.ci/run` on a
+busy 8-processor machine (load average 30 to 100), the simulator ran the
+long `tb_top` cases at 320 to 1,140 cycles a second, their budgets were 5
+to 29 times their cycle counts, and each limit was at least 13 times the
+case's run time. A unit testbench has a fixed
+limit of 1,800 s. A case that hits its limit fails, and its line says so.
+`make test` ends with its ten slowest cases and their limits, and
+`dv/tests/tests.list` says which top-level cases are long and why they
+need their size.
 
 ## Layout
 
