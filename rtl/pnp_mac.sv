@@ -2,12 +2,15 @@
 
 module pnp_mac
   import pnp_pkg::*;
-(
+#(
+    // Fewer groups only for a reduced layout; the shipped array has all of them
+    parameter int unsigned POSITION_GROUPS = GROUPS
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_v_valid,
     input step_t i_v_step,
-    input vin_t i_v_data,
+    input opnd_t [POSITION_GROUPS-1:0][LANES-1:0] i_v_data,
     input logic i_wset_valid,
     input logic [3:0] i_wset_group,
     input logic i_wset_all,
@@ -15,7 +18,7 @@ module pnp_mac
     output logic o_swapped,
     output logic o_p_valid,
     output step_t o_p_step,
-    output psums_t o_p_data,
+    output psum_t [POSITION_GROUPS-1:0][LANES-1:0] o_p_data,
     output logic o_busy,
     input logic i_clear,
     output logic o_idle
@@ -28,7 +31,7 @@ module pnp_mac
   logic enter_work;
   logic enter_swap;
   logic enter_fp;
-  logic [GROUPS-1:0] wset_write;
+  logic [POSITION_GROUPS-1:0] wset_write;
   logic mul_valid_r;
   step_t mul_step_r;
   logic tree_valid_r;
@@ -58,7 +61,7 @@ module pnp_mac
 
   // Select the shadow sets to fill
   always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
+    for (int g = 0; g < POSITION_GROUPS; g++) begin
       wset_write[g] = i_wset_valid & (i_wset_all | (i_wset_group == 4'(g)));
     end
   end
@@ -122,7 +125,7 @@ module pnp_mac
   end
 
   // Position groups
-  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+  for (genvar g = 0; g < POSITION_GROUPS; g++) begin : g_group
     pnp_mac_group u_group (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
@@ -151,6 +154,11 @@ module pnp_mac
   assign o_idle = ~mul_valid_r & ~tree_valid_r & ~out_valid_r & ~|fp_valid_r;
 
 `ifndef SYNTHESIS
+  // Refuse a group count outside the array
+  if (POSITION_GROUPS < 1 || POSITION_GROUPS > GROUPS) begin : g_groups_check
+    $error("POSITION_GROUPS must be 1 to %0d", GROUPS);
+  end
+
   // Check the fixed latency of each format and the unchanged step
   property p_fixed_latency;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
