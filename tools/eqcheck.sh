@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Equivalence of one netlist with its RTL:
-# eqcheck.sh TOP WORK_DIR NETLIST STAGES FILE_LIST
+# eqcheck.sh TOP WORK_DIR NETLIST STAGES FILE_LIST [PARAMETERS]
+# PARAMETERS, pairs of name and value in one word, are set on TOP as they were
+# for synthesis.
 # The RAM wrappers are read on their macros, which both sides keep as boxes.
 # Only exit 0 of the checker passes; no answer is a failure.
 set -uo pipefail
@@ -10,6 +12,7 @@ work=$2
 netlist=$3
 stages=$4
 file_list=$5
+parameters=${6:-}
 platform=$FLOW_HOME/platforms/asap7
 lib_dir=$platform/lib/NLDM
 budget_s=${EQ_BUDGET_S:-1800}
@@ -43,9 +46,18 @@ lib_words=""
 for lib in $libs; do
   lib_words="$lib_words --lib $lib"
 done
-echo "eqcheck: $top: writing the reference"
+read -ra pairs <<<"$parameters"
+if [ $((${#pairs[@]} % 2)) -ne 0 ]; then
+  echo "eqcheck: $top: parameters '$parameters' are not pairs of name and value"
+  exit 1
+fi
+parameter_words=""
+for ((i = 0; i < ${#pairs[@]}; i += 2)); do
+  parameter_words="$parameter_words -G ${pairs[i]}=${pairs[i + 1]}"
+done
+echo "eqcheck: $top: writing the reference${parameters:+ with $parameters}"
 # shellcheck disable=SC2086
-if ! gatesyn ref --top "$top" $lib_words -D PNP_ASAP7_MACROS --ignore-assertions \
+if ! gatesyn ref --top "$top" $lib_words $parameter_words -D PNP_ASAP7_MACROS --ignore-assertions \
   -f "$file_list" -o "$work/in/ref.v" --findings "$work/in/ref.found" >"$work/ref.log" 2>&1; then
   echo "eqcheck: $top: the reference could not be written, see $work/ref.log"
   exit 1

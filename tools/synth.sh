@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Synthesis of one block: synth.sh TOP OUT_DIR SDC FILE_LIST THREADS MEMORY_MAX_BITS [KEPT_MODULES]
+# Synthesis of one block:
+# synth.sh TOP OUT_DIR SDC FILE_LIST THREADS MEMORY_MAX_BITS [KEPT_MODULES] [PARAMETERS]
 # Runs synth.tcl and adds the slack of gatesyn's FLOW-040 note to the summary.
 # Where modules are built apart, that note times the whole design again across
 # their borders, so it is checked too.

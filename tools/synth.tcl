@@ -1,11 +1,12 @@
 # Synthesis of one block for ASAP7 at the slow corner
 #
-# gatesyn tools/synth.tcl TOP OUT_DIR SDC FILE_LIST THREADS MEMORY_MAX_BITS [KEPT_MODULES]
+# gatesyn tools/synth.tcl TOP OUT_DIR SDC FILE_LIST THREADS MEMORY_MAX_BITS [KEPT_MODULES] [PARAMETERS]
 # Writes OUT_DIR/TOP.v and the reports beside it. KEPT_MODULES, a list in one
 # word, are built apart with the ports of their text and timed together with the
 # rest. Without it the block is built flat, with the stages for eqcheck.
+# PARAMETERS, pairs of name and value in one word, are set on TOP.
 
-lassign $argv top out_dir sdc file_list threads memory_max_bits kept_modules
+lassign $argv top out_dir sdc file_list threads memory_max_bits kept_modules parameters
 set platform $env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
 set macros {fakeram_256x128 fakeram_256x64 fakeram7_256x256 fakeram7_64x256
@@ -48,7 +49,15 @@ close $handle
 if {$kept_modules ne ""} {
   set_keep_hierarchy -ports {*}$kept_modules
 }
-read_rtl -top $top -define PNP_ASAP7_MACROS -ignore_assertions {*}$sources
+if {[llength $parameters] % 2 != 0} {
+  puts "synthesis: parameters '$parameters' are not pairs of name and value"
+  exit 1
+}
+set parameter_options {}
+foreach {name value} $parameters {
+  lappend parameter_options -parameter $name=$value
+}
+read_rtl -top $top -define PNP_ASAP7_MACROS -ignore_assertions {*}$parameter_options {*}$sources
 set_design_rules -same_polarity -no_loops
 set_memory_limit $memory_max_bits
 set_reset_inputs i_rst_n
