@@ -12,6 +12,12 @@ EQ_UNITS ?= $(PNR_UNITS)
 
 .PHONY: synth synth-units pnr equiv syn-files
 
+# RTL parameters of a unit's layout, the VERILOG_TOP_PARAMS of its settings in
+# syn/ (pairs of name and value). Synthesis for layout and the equivalence run
+# set them on the unit; make synth and make synth-units build the full size.
+UNIT_PARAMS = $(MAKE) -s --no-print-directory -f $(SYN_CONFIG) DESIGN_CONFIG=$(SYN_CONFIG) \
+	DESIGN_NAME=$(1) --eval='unit-params: ; @echo "$$(VERILOG_TOP_PARAMS)"' unit-params
+
 # Shared packages first, then every other source
 syn-files:
 	@mkdir -p $(SYN_BUILD)
@@ -38,9 +44,10 @@ synth-units: syn-files
 # Each unit synthesized, laid out at both corners and checked
 pnr: syn-files
 	@failed=""; for unit in $(PNR_UNITS); do \
-		echo "pnr: $$unit"; \
+		params=$$($(call UNIT_PARAMS,$$unit)) || { failed="$$failed $$unit"; continue; }; \
+		echo "pnr: $$unit$${params:+ with $$params}"; \
 		$(SYNTH_CMD) $$unit $(SYN_BUILD)/$$unit $(SYN_SDC) $(SYN_FILES) $(SYN_THREADS) \
-			$(SYN_MEMORY_MAX_BITS) > $(SYN_BUILD)/$$unit.log 2>&1 || \
+			$(SYN_MEMORY_MAX_BITS) "" "$$params" > $(SYN_BUILD)/$$unit.log 2>&1 || \
 			{ echo "pnr: $$unit synthesis failed, see $(SYN_BUILD)/$$unit.log"; failed="$$failed $$unit"; continue; }; \
 		$(PNR_FLOW) DESIGN_CONFIG=$(SYN_CONFIG) DESIGN_NAME=$$unit NUM_CORES=$(SYN_THREADS) \
 			SYNTH_NETLIST_FILES=$(abspath $(SYN_BUILD))/$$unit/$$unit.v \
@@ -53,9 +60,11 @@ pnr: syn-files
 # Each routed netlist against its RTL
 equiv: syn-files
 	@failed=""; for unit in $(EQ_UNITS); do \
-		echo "equiv: $$unit"; \
+		params=$$($(call UNIT_PARAMS,$$unit)) || { failed="$$failed $$unit"; continue; }; \
+		echo "equiv: $$unit$${params:+ with $$params}"; \
 		$(EQUIV_CMD) $$unit $(abspath $(SYN_BUILD))/eq/$$unit \
 			$(abspath $(SYN_BUILD))/layout/results/asap7/$$unit/base/6_final.v \
-			$(abspath $(SYN_BUILD))/$$unit/stages $(abspath $(SYN_FILES)) || failed="$$failed $$unit"; \
+			$(abspath $(SYN_BUILD))/$$unit/stages $(abspath $(SYN_FILES)) "$$params" || \
+			failed="$$failed $$unit"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "equiv: failed:$$failed"; exit 1; fi
