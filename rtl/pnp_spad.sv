@@ -2,7 +2,10 @@
 
 module pnp_spad
   import pnp_pkg::*;
-(
+#(
+    parameter int unsigned LINES = SPAD_LINES,
+    parameter int unsigned WBUF_WORDS = WBUF_HALF_WORDS
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic [ITX_PORTS-1:0] i_itx_valid,
@@ -50,6 +53,7 @@ module pnp_spad
   localparam int unsigned DMR_BASE = DMW_BASE + DMA_WR_PORTS;
   localparam int unsigned REQS = DMR_BASE + DMA_RD_PORTS;
   localparam int unsigned BANK_W = $clog2(SPAD_BANKS);
+  localparam int unsigned RAM_AW = $clog2(LINES);
 
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [SPAD_LINE_AW-1:0] line_t;
@@ -169,13 +173,13 @@ module pnp_spad
   // Activation banks
   for (genvar b = 0; b < SPAD_BANKS; b++) begin : g_bank
     pnp_ram_1p #(
-        .DEPTH(SPAD_LINES),
+        .DEPTH(LINES),
         .WIDTH(SPAD_WW)
     ) u_ram (
         .i_clk  (i_clk),
         .i_en   (bank_en_r[b]),
         .i_we   (bank_we_r[b]),
-        .i_addr (bank_line_r[b]),
+        .i_addr (bank_line_r[b][RAM_AW-1:0]),
         .i_wdata(bank_wdata_r[b]),
         .o_rdata(bank_rdata[b])
     );
@@ -232,7 +236,9 @@ module pnp_spad
     end
   end
 
-  pnp_spad_wbuf u_wbuf (
+  pnp_spad_wbuf #(
+      .HALF_WORDS(WBUF_WORDS)
+  ) u_wbuf (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_wr_valid(i_wbw_valid),
@@ -259,6 +265,10 @@ module pnp_spad
   // Assertions
   if (SPAD_RD_LAT != 2) begin : g_latency_check
     $error("the RAM stage and the output register give a read latency of two");
+  end
+
+  if (LINES > SPAD_LINES || LINES != 2 ** RAM_AW) begin : g_lines_check
+    $error("a bank holds a power of two lines, at most SPAD_LINES");
   end
 
   for (genvar b = 0; b < SPAD_BANKS; b++) begin : g_bank_checks

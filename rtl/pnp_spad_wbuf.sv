@@ -2,7 +2,9 @@
 
 module pnp_spad_wbuf
   import pnp_pkg::*;
-(
+#(
+    parameter int unsigned HALF_WORDS = WBUF_HALF_WORDS
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_wr_valid,
@@ -17,7 +19,7 @@ module pnp_spad_wbuf
   localparam int unsigned HALVES = 2;
   localparam int unsigned PARITIES = 2;
   localparam int unsigned WORD_AW = WBUF_AW - 1;
-  localparam int unsigned LINES = WBUF_HALF_WORDS / PARITIES;
+  localparam int unsigned LINES = HALF_WORDS / PARITIES;
   localparam int unsigned LINE_AW = $clog2(LINES);
   localparam int unsigned HALF_BIT = WBUF_AW - 1;
 
@@ -48,11 +50,11 @@ module pnp_spad_wbuf
   // Split addresses into half, parity and line
   assign rd_half = i_rd_addr[HALF_BIT];
   assign rd_word = i_rd_addr[WORD_AW-1:0];
-  assign rd_line_odd = rd_word[WORD_AW-1:1];
-  assign rd_line_even = rd_word[WORD_AW-1:1] + line_t'(rd_word[0]);
+  assign rd_line_odd = line_t'(rd_word[WORD_AW-1:1]);
+  assign rd_line_even = line_t'(rd_word[WORD_AW-1:1]) + line_t'(rd_word[0]);
   assign wr_half = i_wr_addr[HALF_BIT];
   assign wr_odd = i_wr_addr[0];
-  assign wr_line = i_wr_addr[WORD_AW-1:1];
+  assign wr_line = line_t'(i_wr_addr[WORD_AW-1:1]);
 
   // Steer the read to both parities and the write to one
   always_comb begin
@@ -134,6 +136,10 @@ module pnp_spad_wbuf
   // Assertions
   if (WBUF_RD_LAT != 2) begin : g_latency_check
     $error("the RAM stage and the output register give a read latency of two");
+  end
+
+  if (HALF_WORDS > WBUF_HALF_WORDS || LINES != 2 ** LINE_AW) begin : g_words_check
+    $error("a half holds a power of two words, at most WBUF_HALF_WORDS");
   end
 
   a_write_other_half :
