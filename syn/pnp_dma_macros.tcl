@@ -17,6 +17,10 @@ set strap_start 0.24
 set strap_pitch 5.4
 set strap_pair 0.312
 
+# Back-to-back macros stand apart by more than the spacing of their full M1 to
+# M3 blockages, by a gap that keeps the mirrored macro's pins on the M5 tracks
+set back_gap 0.248
+
 set column_gap 0.96
 set edge_margin 2.0
 
@@ -82,7 +86,7 @@ foreach spine $spines {
   set gap_middle [expr {$strap_start + $strap_pair + ($strap_pitch - $strap_pair) / 2.0}]
   set steps [expr {round(($centre - $macro_width - $core_llx - $gap_middle) / $strap_pitch)}]
   set left_x [snap_down [expr {$core_llx + $gap_middle + $steps * $strap_pitch}] $track_pitch]
-  set right_x [expr {$left_x + $macro_width + 0.008}]
+  set right_x [expr {$left_x + $macro_width + $back_gap}]
 
   set rows [expr {([llength $spine] + 1) / 2}]
   set spine_height [expr {$rows * $row_pitch - $column_gap}]
