@@ -17,6 +17,10 @@ set strap_start 0.24
 set strap_pitch 5.4
 set strap_pair 0.312
 
+# Back-to-back macros stand apart by more than the spacing of their full M1 to
+# M3 blockages, by a gap that keeps the mirrored macro's pins on the M5 tracks
+set back_gap 0.248
+
 set row_gap 0.96
 set edge_margin 4.0
 
@@ -97,7 +101,7 @@ foreach entry $spines {
   lassign $entry master insts
   set width [to_um [$master getWidth]]
   if {[llength $insts] > 1} {
-    set width [expr {2 * $width + 0.008}]
+    set width [expr {2 * $width + $back_gap}]
   }
   lappend spine_widths $width
   set used_width [expr {$used_width + $width}]
@@ -120,7 +124,7 @@ foreach entry $spines width $spine_widths {
   set row_pitch [expr {ceil(($height + $row_gap) / $track_pitch - 1e-6) * $track_pitch}]
   set steps [expr {round(($left_edge - $core_llx - $gap_middle) / $strap_pitch)}]
   set left_x [snap_down [expr {$core_llx + $gap_middle + $steps * $strap_pitch}] $track_pitch]
-  set right_x [expr {$left_x + $macro_width + 0.008}]
+  set right_x [expr {$left_x + $macro_width + $back_gap}]
 
   set rows [expr {([llength $insts] + 1) / 2}]
   set spine_height [expr {$rows * $row_pitch - $row_gap}]
