@@ -67,7 +67,7 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Unit synthesis (``make synth-units``)
      - each unit alone has positive slack in its last run: cmd 15.2 ps, dma 12.8 ps, seq 10.9 ps (46,848 cells), itx 5.0 ps, ktx 15.0 ps, mac 13.5 ps, acc 30.8 ps, vpu 13.3 ps, and the FP library's adder 21.6 ps and rounding stage 13.0 ps. The FP library's multiplier was not run alone again after its first stage was split. These margins are thin and listed so that later changes watch them; the synthesis tool spends spare time on area, so its slack is always near zero, and the same RTL gave between +1.8 and +45 ps for the post-processing in different runs.
    * - Layout (``make pnr``)
-     - cmd, itx, seq, ktx, mac and acc route with no router DRC violation and positive setup and hold slack at both corners. The accumulator (422,049 cells after synthesis, 160 macros, 51% utilization at the finish) has setup 80.9 ps and hold 7.4 ps at the slow corner, setup 893.6 ps and hold 5.6 ps at the fast corner, after 26 minutes and 7.2 GB, and ``make equiv`` proves its routed netlist equal to the RTL. The MAC array was not laid out whole: scaled from the accumulator it would take about an hour and 16 GB, and the module has no parameter for a smaller array, so one position group (``pnp_mac_group``, one of 16, 61,558 cells) was laid out instead and passes (setup 246.9 ps and hold 27.9 ps at the slow corner, 1,333.5 ps and 14.0 ps at the fast corner) with its equivalence proved. Alone, the group gives its control inputs the ordinary port budget, so the nets that fan out from the array's control to all 16 groups are not timed by that layout. The itx and ktx layouts predate the FP16 datapath and were not rerun. dma ends with about 1,140 router DRC violations, nearly all on M4 in front of the pin edges of four of its 13 register-file macros, where an M5 power-strap pair of the core grid runs 0.3 to 2 um from the pins; a larger macro halo (5 um) did not help, because the straps cross it. spad stops at global route with congestion (288 macros at 45% utilization). vpu was not laid out, and the design was not laid out whole.
+     - cmd, itx, seq, ktx, mac and acc route with no router DRC violation and positive setup and hold slack at both corners. The accumulator (422,049 cells after synthesis, 160 macros, 51% utilization at the finish) has setup 80.9 ps and hold 7.4 ps at the slow corner, setup 893.6 ps and hold 5.6 ps at the fast corner, after 26 minutes and 7.2 GB, and ``make equiv`` proves its routed netlist equal to the RTL. The MAC array was not laid out whole: scaled from the accumulator it would take about an hour and 16 GB, and the module has no parameter for a smaller array, so one position group (``pnp_mac_group``, one of 16, 61,558 cells) was laid out instead and passes (setup 246.9 ps and hold 27.9 ps at the slow corner, 1,333.5 ps and 14.0 ps at the fast corner) with its equivalence proved. Alone, the group gives its control inputs the ordinary port budget, so the nets that fan out from the array's control to all 16 groups are not timed by that layout. The itx and ktx layouts predate the FP16 datapath and were not rerun. The DMA's 1,141 router violations lay on M4 at the pin edges of its 13 register files, where the router entered a pin by a via from M5: the via's M4 cover ends 0.065 um from the macro's wide M4 blockage, which needs 0.072 um. The power straps were not the cause, because a run with the register files on the track grid and their pin edges 2.5 um from the nearest strap pair still had 2,624 violations after five router passes, and those listed lay at the pin edges (the run was stopped there). The placement in ``syn/pnp_dma_macros.tcl`` therefore also keeps M5 off each pin column, so every pin is entered on M4 from outside the macro. Its first ``make pnr`` run (RTL of main before the DMA's registered outputs) routed with 18 violations, all between the M1 to M3 blockages of back-to-back register files 0.008 um apart, and met timing: setup 249.4 ps and hold 27.3 ps at the slow corner, setup 1,136.3 ps and hold 10.2 ps at the fast corner, 91,767 cells, 50% utilization, 12 minutes and 1.5 GB. The register files now stand 0.248 um apart, and that run has not been made, so the DMA still fails ``make pnr`` and ``make equiv`` was not run on it. The scratchpad has a full-size floorplan (``syn/pnp_spad.mk``, ``syn/pnp_spad_macros.tcl``): 55% utilization on a core 0.7 times as high as wide, with the macros of each RAM in a spine of two columns and equal channels of rows between the spines. It was synthesized (74,724 cells, 452,382 um2 with 288 macros, slack +343 ps) but its layout was stopped at the flow's first step, for lack of a free layout slot on the shared machine. The module's parameters ``LINES`` and ``WBUF_WORDS`` (lines of a bank and words of a weight-buffer half, full size by default) allow a reduced layout from the same RTL, which has not been run. vpu was not laid out, and the design was not laid out whole.
    * - Netlist simulation
      - ``make gls`` runs the netlist of ``make synth`` from X: with reset held for one edge, every control output is known in the 1,000 cycles after it, and ``direct3x3_s1_pad1`` passes on the netlist in about two minutes. Only that one top-level case runs, and cell timing is not simulated. Synthesis turns about 2,000 register bits into constants because their value can never change, and for a bit without a reset it takes that constant as the power-up value, so those bits never start from X in the netlist run.
    * - Macro timing
