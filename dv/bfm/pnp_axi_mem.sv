@@ -95,6 +95,9 @@ module pnp_axi_mem #(
   count_inj_t count_inj[$];
   longint rd_seen = 0;
   longint wr_seen = 0;
+  longint rd_beats = 0;
+  longint wr_beats = 0;
+  longint wr_bytes = 0;
 
   // Transactions in flight
   burst_t rd_q[$];
@@ -231,6 +234,15 @@ module pnp_axi_mem #(
     return is_write ? wr_seen : rd_seen;
   endfunction
 
+  // Data beats handshaken, and bytes strobed on writes
+  function automatic longint beats_seen(bit is_write);
+    return is_write ? wr_beats : rd_beats;
+  endfunction
+
+  function automatic longint write_bytes_strobed();
+    return wr_bytes;
+  endfunction
+
   // Walk the written bytes in address order
   function automatic bit written_first(output longint unsigned addr);
     addr_t key;
@@ -348,6 +360,7 @@ module pnp_axi_mem #(
     for (int b = 0; b < BYTES; b++) begin
       if (i_wstrb[b]) begin
         addr_t byte_addr;
+        wr_bytes++;
         byte_addr = base + addr_t'(b);
         wbuf_data[byte_addr] = i_wdata[b*8+:8];
         wbuf_strb[byte_addr] = wbuf_strb.exists(byte_addr) ? wbuf_strb[byte_addr] + 1 : 1;
@@ -434,12 +447,14 @@ module pnp_axi_mem #(
 
       // Accept write data
       if (i_wvalid && o_wready) begin
+        wr_beats++;
         if (aw_q.size() == 0) $error("pnp_axi_mem: W beat with no write address accepted");
         else take_write_beat();
       end
 
       // Retire handshaken responses
       if (o_rvalid && i_rready) begin
+        rd_beats++;
         if (rd_q[rd_cur].beat == rd_q[rd_cur].len) rd_q.delete(rd_cur);
         else rd_q[rd_cur].beat++;
       end

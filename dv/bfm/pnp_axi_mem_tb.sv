@@ -57,6 +57,8 @@ module pnp_axi_mem_tb;
   logic              bready_r;
 
   int                errors = 0;
+  longint            w_beats_sent = 0;
+  longint            w_bytes_sent = 0;
   longint            cycle;
   longint            max_cycles = MAX_CYCLES_DEFAULT;
   int                rready_pct = 0;
@@ -179,6 +181,10 @@ module pnp_axi_mem_tb;
     w_done  <= rst_n && wvalid && wready;
     if (rst_n && arvalid && arready) ar_cycles.push_back(cycle);
     if (rst_n && wvalid && wready && wlast) wlast_cycles.push_back(cycle);
+    if (rst_n && wvalid && wready) begin
+      w_beats_sent <= w_beats_sent + 1;
+      w_bytes_sent <= w_bytes_sent + longint'($countones(wstrb));
+    end
     if (rst_n && awvalid && !awready) aw_stall_seen <= 1'b1;
     if (rst_n && wvalid && !wready) w_stall_seen <= 1'b1;
   end
@@ -588,6 +594,27 @@ module pnp_axi_mem_tb;
     if (walked != 6 * 16 * BYTES) fail($sformatf("%0d written bytes walked", walked));
   endtask
 
+  // Compare the model's traffic counters with the handshakes recorded here
+  function automatic void check_traffic_counts();
+    $display("counts: bursts, beats and strobed bytes of the whole run");
+    if (u_mem.bursts_seen(1'b0) != longint'(ar_cycles.size())) begin
+      fail($sformatf("%0d read bursts counted, %0d AR handshakes", u_mem.bursts_seen(1'b0),
+                     ar_cycles.size()));
+    end
+    if (u_mem.beats_seen(1'b0) != longint'(rbeats.size())) begin
+      fail($sformatf("%0d read beats counted, %0d R handshakes", u_mem.beats_seen(1'b0),
+                     rbeats.size()));
+    end
+    if (u_mem.beats_seen(1'b1) != w_beats_sent) begin
+      fail($sformatf("%0d write beats counted, %0d W handshakes", u_mem.beats_seen(1'b1),
+                     w_beats_sent));
+    end
+    if (u_mem.write_bytes_strobed() != w_bytes_sent) begin
+      fail($sformatf("%0d strobed bytes counted, %0d sent", u_mem.write_bytes_strobed(),
+                     w_bytes_sent));
+    end
+  endfunction
+
   initial begin
     rst_n = 1'b0;
     arvalid = 1'b0;
@@ -620,6 +647,7 @@ module pnp_axi_mem_tb;
     test_backpressure();
     test_reset();
     wait_quiet(10);
+    check_traffic_counts();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d checks failed", errors);
     $finish;

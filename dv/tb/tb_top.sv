@@ -81,6 +81,13 @@ module tb_top;
   longint mac_gap_floor;
   int unsigned mac_gaps_shown;
 
+  // Busy span of each layer, cut at the model's tile-step count of each layer
+  longint mac_layer_steps[$];
+  longint mac_layer_first[$];
+  longint mac_layer_last[$];
+  longint mac_layer_base;
+  int unsigned mac_layer;
+
   // Results
   int unsigned errors;
   string case_dir;
@@ -300,9 +307,44 @@ module tb_top;
       if (mac_busy_cycles == 0) mac_first <= cycle;
       mac_last <= cycle;
       mac_busy_cycles <= mac_busy_cycles + 1;
+      note_layer_step(mac_busy_cycles);
     end
   end
 `endif
+
+  // Mark the first and last busy cycle of each layer; done counts the earlier busy cycles
+  function automatic void note_layer_step(longint done);
+    if (mac_layer >= mac_layer_steps.size()) return;
+    if (done == mac_layer_base) mac_layer_first.push_back(cycle);
+    if (done + 1 == mac_layer_base + mac_layer_steps[mac_layer]) begin
+      mac_layer_last.push_back(cycle);
+      mac_layer_base += mac_layer_steps[mac_layer];
+      mac_layer++;
+    end
+  endfunction
+
+  // Print each layer's busy span and the idle cycles between layers
+  function automatic void report_mac_layers();
+    longint total;
+    longint span;
+    if (mac_layer_steps.size() == 0) return;
+    total = 0;
+    foreach (mac_layer_steps[i]) total += mac_layer_steps[i];
+    for (int i = 0; i < mac_layer_last.size(); i++) begin
+      span = mac_layer_last[i] - mac_layer_first[i] + 1;
+      $display("MAC layer %0d: %0d busy of %0d cycles, from cycle %0d to %0d (%0.2f%%)", i,
+               mac_layer_steps[i], span, mac_layer_first[i], mac_layer_last[i],
+               100.0 * real'(mac_layer_steps[i]) / real'(span));
+    end
+    for (int i = 0; i + 1 < mac_layer_last.size(); i++) begin
+      $display("MAC layer boundary %0d: %0d idle cycles", i,
+               mac_layer_first[i+1] - mac_layer_last[i] - 1);
+    end
+    if (mac_busy_cycles != total) begin
+      fail_text(0, $sformatf("MAC busy cycles %0d, the model's tile steps %0d", mac_busy_cycles,
+                             total));
+    end
+  endfunction
 
   // Print the array's busy share from the first to the last tile
   function automatic void report_mac_busy();
@@ -741,6 +783,17 @@ module tb_top;
             fail_text(line_no, "reset_dut_only takes cycles, at least 1");
           else reset_dut_only_cmd(line_no, int'(arg[0]));
         end
+        "mac_steps": begin
+          if (words.size() < 2 || mac_busy_cycles != 0) begin
+            fail_text(line_no, "mac_steps takes the steps of each layer, before the first step");
+          end else begin
+            mac_layer_steps.delete();
+            for (int i = 1; i < words.size(); i++) begin
+              mac_layer_steps.push_back(longint'(number(words[i], 10, ok)));
+            end
+            if (!ok) fail_text(line_no, "bad number");
+          end
+        end
         "mark_writes": u_mem.clear_write_counts();
         "check": check_memory(line_no);
         "end": script_ended = 1'b1;
@@ -760,6 +813,8 @@ module tb_top;
     mac_last = 0;
     mac_gap_floor = 0;
     mac_gaps_shown = 0;
+    mac_layer_base = 0;
+    mac_layer = 0;
     void'($value$plusargs("mac_gaps=%d", mac_gap_floor));
     script_ended = 1'b0;
     max_cycles   = MAX_CYCLES_DEFAULT;
@@ -785,9 +840,14 @@ module tb_top;
     idle(4);
 `ifndef PNP_NETLIST
     report_mac_busy();
+    report_mac_layers();
 `endif
     $display("AXI bursts seen: %0d reads, %0d writes", u_mem.bursts_seen(1'b0), u_mem.bursts_seen(
              1'b1));
+    $display("AXI read traffic: %0d bursts, %0d beats, %0d bytes", u_mem.bursts_seen(1'b0),
+             u_mem.beats_seen(1'b0), u_mem.beats_seen(1'b0) * longint'(AXI_DW / 8));
+    $display("AXI write traffic: %0d bursts, %0d beats, %0d bytes strobed", u_mem.bursts_seen(1'b1),
+             u_mem.beats_seen(1'b1), u_mem.write_bytes_strobed());
     $display("AXI bursts outstanding at the end: %0d reads, %0d writes", u_check.rd_count_r,
              u_check.wr_count_r);
     if (u_mem.load_errors != 0)
