@@ -333,6 +333,40 @@ class Descriptor:
         pairs = blocks if self.mode == spec.MODE_DEPTHWISE else blocks * self.ib
         return pairs * self.pair_bytes, blocks * spec.LANES
 
+    def tile_steps(self):
+        """Tile steps of an INT8 layer: one per tile, pass and (output block, input block) pair."""
+        if self.fmt != spec.FMT_INT8:
+            raise ValueError("tile steps are counted for INT8 layers only")
+        pairs = self.ob if self.mode == spec.MODE_DEPTHWISE else self.ob * self.ib
+        passes = 9 if self.mode in (spec.MODE_DIRECT, spec.MODE_DEPTHWISE) else 1
+        return self.tc * self.tr * pairs * passes
+
+    def read_minimum(self):
+        """Bytes and 32-byte beats that the layer must read at least: weights, parameters, input and residual once."""
+        beat = spec.AXI_BEAT_BYTES
+        pairs = self.ob if self.mode == spec.MODE_DEPTHWISE else self.ob * self.ib
+        spans = [(self.wgt_addr, pairs * self.pair_bytes), (self.par_addr, self.ob * spec.LANES * spec.PAR_RECORD_BYTES)]
+        row_bytes = self.in_w * self.pixel_bytes
+        if not self.src_spad:
+            for block in range(self.ib):
+                for row in range(self.in_h):
+                    spans.append((self.in_addr + block * self.in_plane_pitch + row * self.in_row_pitch, row_bytes))
+        if self.res:
+            row_bytes = self.out_w * self.pixel_bytes
+            for block in range(self.ob):
+                for row in range(self.out_h):
+                    spans.append((self.res_addr + block * self.res_plane_pitch + row * self.res_row_pitch, row_bytes))
+
+        # Count each beat once where neighbouring rows share it
+        beats = 0
+        last = -1
+        for first_beat, last_beat in sorted((addr // beat, (addr + size - 1) // beat) for addr, size in spans):
+            if last_beat <= last:
+                continue
+            beats += last_beat - max(first_beat, last + 1) + 1
+            last = last_beat
+        return sum(size for _, size in spans), beats
+
     def check(self):
         """Number of the first failed check, or 0 for a valid descriptor."""
         if self.mode >= 6:

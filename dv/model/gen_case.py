@@ -307,7 +307,7 @@ class Case:
         desc.act = spec.ACT_NAMES[item["act"]]
         desc.pool = spec.POOL_NAMES[item["pool"]]
         desc.res = int(item["res"])
-        desc.stream = int(item["stream"])
+        desc.stream = 0 if item["stream"] == "auto" else int(item["stream"])
         desc.fence = int(item["fence"])
         desc.event_wait = int(item["event_wait"])
         desc.event_set = int(item["event_set"])
@@ -397,7 +397,15 @@ class Case:
             desc.in_plane_pitch = source.out_plane_pitch
             reserved.append(source.spad_tensors()["DST"])
         pins, floor = self.region_pins(item)
-        self.plan_regions(desc, item, reserved, pins, floor)
+        if item["stream"] == "auto":
+            # Choose the streaming order only where the resident order does not fit, as software does
+            try:
+                self.plan_regions(desc, item, reserved, pins, floor)
+            except CaseError:
+                desc.stream = 1
+                self.plan_regions(desc, item, reserved, pins, floor)
+        else:
+            self.plan_regions(desc, item, reserved, pins, floor)
 
         desc.irq = int(item["irq"]) if item["irq"] is not None else 0
         for field, value in item["overrides"].items():
@@ -840,6 +848,9 @@ class Generator:
             driver.comment(self.describe(number, desc))
         rd_lat, wr_lat, ready, reorder, interleave = self.case.axi
         driver.emit(f"axi_cfg {rd_lat} {wr_lat} {ready} {reorder} {interleave}")
+        if self.data.get("mac_steps"):
+            driver.comment("tile steps of each layer, to cut the array's busy record at the layer boundaries")
+            driver.emit("mac_steps " + " ".join(str(desc.tile_steps()) for _, desc, _ in self.case.layers))
 
     def describe(self, number, desc):
         mode = {v: k for k, v in spec.MODE_NAMES.items()}.get(desc.mode, str(desc.mode))
@@ -1251,7 +1262,28 @@ def write_case(out_dir, name, generator):
                 if not run:
                     start = addr
                 run.append(expected[addr])
+    write_figures(folder, generator)
     return folder, len(expected)
+
+
+def write_figures(folder, generator):
+    """The model's figures of a case: wait budget, and the least bytes and beats that its layers must read."""
+    descs = [desc for desc in generator.descs if desc.check() == 0]
+    lines = ["# Written by dv/model/gen_case.py from the case's descriptors", f"budget {generator.case.budget(descs)}"]
+    total_bytes = total_beats = 0
+    for number, desc in enumerate(generator.descs):
+        if desc.check():
+            continue
+        size, beats = desc.read_minimum()
+        total_bytes += size
+        total_beats += beats
+        steps = desc.tile_steps() if desc.fmt == spec.FMT_INT8 else "-"
+        order = "streaming" if desc.streams else "resident"
+        lines.append(f"layer {number} {order} steps {steps} minimum_read_bytes {size} minimum_read_beats {beats}")
+    lines.append(f"minimum_read_bytes {total_bytes}")
+    lines.append(f"minimum_read_beats {total_beats}")
+    with open(os.path.join(folder, "figures.txt"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
 
 
 def twin_f2(data):
