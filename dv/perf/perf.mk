@@ -91,3 +91,35 @@ perf-reported:
 	    if (bad) exit 1; \
 	    print "perf: figures reported, no targets" \
 	  }' $(patsubst %,$(PERF_DIR)/reported/test/%.s1.log,$(PERF_REPORTED))
+
+# Deep layers in INT8 F(2x2) and direct, and two chained layers. These runs take
+# up to hours each, so each can be picked alone with PERF_DEEP_CASES.
+PERF_DEEP := deep_int8_28x28_128_f2 deep_int8_14x14_256_f2 deep_int8_14x14_256_chain_f2 \
+	deep_int8_7x7_512_f2 deep_int8_28x28_128_direct deep_int8_14x14_256_direct \
+	deep_int8_7x7_2048_f2 deep_int8_7x7_512_direct deep_int8_7x7_2048_direct
+PERF_DEEP_CASES ?= $(PERF_DEEP)
+PERF_DEEP_JOBS ?= 2
+PERF_DEEP_DIR := $(PERF_DIR)/deep
+
+.PHONY: perf-deep perf-deep-report
+
+perf: perf-deep
+
+perf-deep:
+	@mkdir -p $(PERF_DEEP_DIR)/lists
+	@echo "perf-deep: generating $(PERF_DEEP_CASES) into $(PERF_DEEP_DIR)/cases"
+	$(PYTHON) dv/model/gen_case.py --out $(PERF_DEEP_DIR)/cases $(patsubst %,dv/tests/cases/perf/%.json,$(PERF_DEEP_CASES))
+	@echo "perf-deep: running $(words $(PERF_DEEP_CASES)) cases with seed 1, $(PERF_DEEP_JOBS) at a time"
+	@for name in $(PERF_DEEP_CASES); do \
+	  budget=$$(sed -n 's/^budget //p' $(PERF_DEEP_DIR)/cases/$$name/figures.txt); \
+	  printf '%s | dv/tb/tb_top.f | tb_top | pnp_top | 1 | +case=$(PERF_DEEP_DIR)/cases/%s +max_cycles=%d\n' \
+	    $$name $$name $$((budget + 100000)) > $(PERF_DEEP_DIR)/lists/$$name.list; \
+	done
+	-@printf '%s\n' $(PERF_DEEP_CASES) | xargs -P $(PERF_DEEP_JOBS) -I NAME \
+	  env SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/run_tests.py --lists $(PERF_DEEP_DIR)/lists/NAME.list \
+	    --known /dev/null --out $(PERF_DEEP_DIR)/test/NAME --timeout 36000
+	@$(MAKE) --no-print-directory perf-deep-report
+
+perf-deep-report:
+	@echo "perf-deep: reading the figures from $(PERF_DEEP_DIR)/test"
+	$(PYTHON) dv/perf/deep_report.py --cases $(PERF_DEEP_DIR)/cases --logs $(PERF_DEEP_DIR)/test $(PERF_DEEP_CASES)
