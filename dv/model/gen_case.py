@@ -247,6 +247,12 @@ class Case:
                 rows = [value for value in rows if value % 2 == 0]
             item["band_rows"] = int(rng.choice(rows))
             item["blocks"] = int(rng.integers(1, (probe.ib if item["stream"] else probe.ob) + 1))
+            if data.get("random_stream_shape") and item["stream"]:
+                # Several chunks with a short last one, and several bands where the layer has the rows
+                uneven = [blocks for blocks in range(2, probe.ib) if probe.ib % blocks]
+                item["blocks"] = int(rng.choice(uneven)) if uneven else 1
+                if len(rows) > 1:
+                    item["band_rows"] = int(rng.choice(rows[: max(1, len(rows) // 2)]))
 
             # Column strips, fence
             if strip_rate and rng.random() < strip_rate and probe.tc >= 3:
