@@ -357,7 +357,7 @@ class Block:
         out = layer.run_layer(desc, x, weights, params, res)
 
         # Regions are scratch space of the layer
-        spad_words = [Descriptor.region_extent(region) for region in desc.regions().values()]
+        spad_words = [Descriptor.region_extent(region) for region in desc.filled_regions().values()]
         for first, last in spad_words:
             self.spad_valid[first * 16 : (last + 1) * 16] = False
 

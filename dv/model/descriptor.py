@@ -271,11 +271,12 @@ class Descriptor:
         """Depthwise layers ignore STREAM and run in the resident order."""
         return bool(self.stream) and self.mode != spec.MODE_DEPTHWISE
 
-    # Scratchpad regions as name -> (base, row pitch, plane pitch, planes, rows, words per row)
-    def regions(self):
+    # Scratchpad regions as name -> (base, row pitch, plane pitch, planes, rows, words per row).
+    # The checks use min(BLOCKS, IB) IN planes in the streaming order; kept gives IB planes.
+    def regions(self, kept=False):
         tw, th = self.tile
         if self.streams:
-            in_planes = min(self.blocks, self.ib)
+            in_planes = self.ib if kept else min(self.blocks, self.ib)
             out_planes = self.ob
         else:
             in_planes = self.blocks if self.mode == spec.MODE_DEPTHWISE else self.ib
@@ -303,6 +304,26 @@ class Descriptor:
                 continue
             result[name] = (base,) + shapes[name[:-1]]
         return result
+
+    def keeps_input(self):
+        """A streaming layer keeps its band's input when IN0 and IN1 with IB planes fit beside every other region."""
+        if not self.streams:
+            return False
+        regions = self.regions(kept=True)
+        extents = {name: self.region_extent(region) for name, region in regions.items()}
+        tensors = list(self.spad_tensors().values())
+        for name in ("IN0", "IN1"):
+            extent = extents[name]
+            if extent[1] >= spec.SPAD_WORDS:
+                return False
+            others = [span for other, span in extents.items() if other != name] + tensors
+            if any(overlaps(extent, span) for span in others):
+                return False
+        return True
+
+    def filled_regions(self):
+        """Regions with the extent that the layer fills, a kept input with all its IB planes."""
+        return self.regions(kept=self.keeps_input())
 
     @staticmethod
     def region_extent(region):

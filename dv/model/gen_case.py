@@ -593,11 +593,11 @@ class Case:
         """Regions pinned on an earlier layer's regions, and the first word free of every earlier region."""
         pins = {}
         for name, (number, other) in item.get("region_at", {}).items():
-            pins[name] = self.layers[int(number)][1].regions()[other][0]
+            pins[name] = self.layers[int(number)][1].filled_regions()[other][0]
         floor = 0
         if item.get("regions_after_layers"):
             for _, earlier, _ in self.layers:
-                for region in earlier.regions().values():
+                for region in earlier.filled_regions().values():
                     floor = max(floor, Descriptor.region_extent(region)[1] + 1)
             floor = (floor + 15) // 16 * 16
         return pins, floor
@@ -623,15 +623,16 @@ class Case:
         for rows in candidates:
             desc.band_rows = rows
             for aligned in (True, False):
-                if self.place_regions(desc, reserved, aligned, modulo, pins or {}, floor):
+                if self.place_regions(desc, reserved, aligned, modulo, pins or {}, floor, item.get("keep_input")):
                     return
         if item["expect_check"]:
             return
         raise CaseError("the layer's regions do not fit the scratchpad")
 
-    def place_regions(self, desc, reserved, aligned, modulo, pins=None, floor=0):
+    def place_regions(self, desc, reserved, aligned, modulo, pins=None, floor=0, keep=False):
         shapes = {}
-        for name, region in desc.regions().items():
+        # Leave room for IB planes in each IN region where a streaming layer is to keep its input
+        for name, region in desc.regions(kept=bool(keep)).items():
             words = region[5]
             row_pitch = words + ((modulo - words) % 16 if aligned and modulo >= 0 else 0)
             shapes[name] = (row_pitch, region[4] * row_pitch, region[3], region[4], words)
@@ -670,30 +671,145 @@ class Case:
         desc.out_rp, desc.out_pp = shapes["OUT0"][0], shapes["OUT0"][1]
         if desc.res:
             desc.res_rp, desc.res_pp = shapes["RES0"][0], shapes["RES0"][1]
+        if keep and desc.streams and not desc.keeps_input():
+            return False
         return desc.check() == 0
 
     # Cycle budget of a wait
     def budget(self, descs):
+        """Twice the serial sum of every layer's compute, drain, loads and stores, plus a fixed margin."""
         rd_lat, wr_lat, ready = self.axi[0], self.axi[1], self.axi[2]
         total = 20000 + 400 * (rd_lat + wr_lat)
         for desc in descs:
-            if desc.check():
-                continue
-            tiles = desc.tc * desc.tr
-            pairs = desc.ob if desc.mode == spec.MODE_DEPTHWISE else desc.ob * desc.ib
-            passes = 9 if desc.mode in (spec.MODE_DIRECT, spec.MODE_DEPTHWISE) else 1
-            steps = max(tiles, 16 * ceil_div(tiles, 64)) * pairs * passes
-            if desc.fmt == spec.FMT_FP16:
-                passes = 3 if desc.mode == spec.MODE_F4 else passes
-                steps = 4 * max(tiles, 16 * ceil_div(tiles, 16)) * pairs * passes
-            pixel = desc.pixel_bytes
-            moved = desc.ib * desc.in_h * desc.in_w * pixel * (desc.ob if desc.streams else 1)
-            moved += pairs * desc.pair_bytes * (desc.bands if desc.streams else 1) * desc.strips
-            moved += desc.ob * desc.out_h * desc.out_w * pixel * (2 if desc.res else 1)
-            drain = tiles * desc.ob * 8 * (4 if desc.fmt == spec.FMT_FP16 else 1)
-            beats = moved / 32.0 / (1.0 - ready / 100.0)
-            total += 4 * (steps + drain + beats + (moved / 512.0) * rd_lat / 4)
+            if desc.check() == 0:
+                total += 2 * layer_cycles(desc, rd_lat, wr_lat, 1.0 / (1.0 - ready / 100.0))
         return int(total)
+
+
+def row_traffic(addr, size):
+    """Beats of one row read alone, and its bursts: one per 512-byte block, one more per 4 KiB page crossed."""
+    first = addr // spec.AXI_BEAT_BYTES
+    last = (addr + size - 1) // spec.AXI_BEAT_BYTES
+    blocks = last // 16 - first // 16 + 1
+    pages = (addr + size - 1) // spec.AXI_PAGE_BYTES - addr // spec.AXI_PAGE_BYTES
+    return last - first + 1, blocks + pages
+
+
+def box_traffic(addr, row_pitch, plane_pitch, planes, rows, first_col, last_col, pixel_bytes):
+    """Beats and bursts of a box read row by row, rows outside the image (None) skipped."""
+    beats = bursts = 0
+    for plane in range(planes):
+        for row in rows:
+            if row is None:
+                continue
+            row_beats, row_bursts = row_traffic(
+                addr + plane * plane_pitch + row * row_pitch + first_col * pixel_bytes,
+                (last_col - first_col) * pixel_bytes,
+            )
+            beats += row_beats
+            bursts += row_bursts
+    return beats, bursts
+
+
+def batches(desc):
+    """Each batch as (strip, first tile row, tile rows, tiles), following the batch rule."""
+    cap = 16 if desc.mode == spec.MODE_F4 else 64
+    paired = desc.pooled and desc.row_tile_mode
+    found = []
+    for strip in range(desc.strips):
+        first_col, last_col = desc.strip_tile_columns(strip)
+        width = last_col - first_col
+        for band_first in range(0, desc.tr, desc.band_rows):
+            band_rows = min(desc.band_rows, desc.tr - band_first)
+            step = 2 if paired else 1
+            if width * step <= cap:
+                rows_per_batch = (cap // (width * step)) * step
+                segments = [width]
+            else:
+                rows_per_batch = step
+                segment = cap // step
+                segments = [min(segment, width - col) for col in range(0, width, segment)]
+            for row in range(band_first, band_first + band_rows, rows_per_batch):
+                rows = min(rows_per_batch, band_first + band_rows - row)
+                for tiles in segments:
+                    found.append((strip, row, rows, tiles * rows))
+    return found
+
+
+def layer_cycles(desc, rd_lat, wr_lat, stretch):
+    """Serial cycles of one layer, with every load read alone and the streaming input once per output block.
+
+    Loads count one burst per row and block, so the sum also holds where rows share bursts or the
+    input is kept for the band.
+    """
+    fp16 = desc.fmt == spec.FMT_FP16
+    step = 4 if fp16 else 1
+    passes = {spec.MODE_DIRECT: 9, spec.MODE_DEPTHWISE: 9, spec.MODE_F4: 3}.get(desc.mode, 1)
+    pairs = desc.ob if desc.mode == spec.MODE_DEPTHWISE else desc.ob * desc.ib
+    tw, th = desc.tile
+    kernel, stride, pad = desc.kernel, desc.stride, desc.padding
+    groups = 1 if desc.streams else ceil_div(desc.ob, desc.blocks)
+    work = batches(desc)
+    pixel = desc.pixel_bytes
+
+    # Compute, with short passes taken as 40 steps, and drain
+    compute = sum(pairs * passes * step * max(tiles, 40) for _, _, _, tiles in work)
+    drain = desc.tc * desc.tr * desc.ob * (16 if fp16 else 4)
+
+    # Input rows of each batch, or of each band in the resident order
+    read_beats = read_bursts = 0
+    spans = {}
+    for strip, row, rows, _ in work:
+        first_col, last_col = desc.strip_tile_columns(strip)
+        in_first = first_col * tw * stride - pad
+        in_last = min(desc.in_w, (last_col * tw - 1) * stride - pad + kernel)
+        if desc.streams:
+            key = (strip, row, rows)
+        else:
+            band = row // desc.band_rows * desc.band_rows
+            key = (strip, band, min(desc.band_rows, desc.tr - band))
+        if key in spans:
+            continue
+        top = key[1] * th * stride - pad
+        bottom = (key[1] + key[2]) * th * stride - pad + kernel - stride
+        image_rows = [y if 0 <= y < desc.in_h else None for y in range(top, bottom)]
+        spans[key] = (max(in_first, 0), in_last, image_rows)
+    loads = desc.ob if desc.streams else groups
+    if not desc.src_spad:
+        for first_col, last_col, image_rows in spans.values():
+            beats, bursts = box_traffic(
+                desc.in_addr, desc.in_row_pitch, desc.in_plane_pitch, desc.ib, image_rows, first_col, last_col, pixel
+            )
+            read_beats += beats * loads
+            read_bursts += bursts * loads
+
+    # Weights and parameters per strip and group, or per batch and output block
+    weight_bytes = pairs * desc.pair_bytes
+    repeats = len(work) if desc.streams else desc.strips
+    chunks = ceil_div(desc.ib, desc.blocks) if desc.streams else groups
+    read_beats += repeats * (weight_bytes // spec.AXI_BEAT_BYTES + 2 * chunks * desc.ob)
+    read_bursts += repeats * (weight_bytes // 512 + 2 * chunks * desc.ob)
+    read_beats += repeats * desc.ob * 5
+    read_bursts += repeats * desc.ob * 2
+
+    # Residual and output rows, once each per strip
+    write_beats = write_bursts = 0
+    for strip in range(desc.strips):
+        first_col, last_col = desc.strip_tile_columns(strip)
+        cols = (min(desc.out_w, last_col * tw) - first_col * tw, desc.final_w)
+        if desc.res:
+            beats, bursts = box_traffic(
+                desc.res_addr, desc.res_row_pitch, desc.res_plane_pitch, desc.ob, range(desc.out_h),
+                first_col * tw, first_col * tw + cols[0], pixel
+            )
+            read_beats += beats
+            read_bursts += bursts
+        write_beats += desc.ob * desc.final_h * (cols[0] * pixel // spec.AXI_BEAT_BYTES + 2)
+        write_bursts += desc.ob * desc.final_h * (cols[0] * pixel // 512 + 2)
+
+    reads = read_beats * stretch + read_bursts * (rd_lat + 16) * stretch / 16
+    writes = write_beats * stretch + write_bursts * (wr_lat + 16) * stretch / 8
+    return compute + drain + reads + writes
 
 
 class Driver:
@@ -1284,7 +1400,7 @@ def write_figures(folder, generator):
         total_bytes += size
         total_beats += beats
         steps = desc.tile_steps() if desc.fmt == spec.FMT_INT8 else "-"
-        order = "streaming" if desc.streams else "resident"
+        order = ("streaming-kept" if desc.keeps_input() else "streaming") if desc.streams else "resident"
         lines.append(f"layer {number} {order} steps {steps} minimum_read_bytes {size} minimum_read_beats {beats}")
     lines.append(f"minimum_read_bytes {total_bytes}")
     lines.append(f"minimum_read_beats {total_beats}")

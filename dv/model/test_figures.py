@@ -1,0 +1,68 @@
+"""Figures that the model gives the measurement runs: tile steps, least read traffic, kept input, batches, budget."""
+import gen_case
+import spec
+from descriptor import Descriptor
+
+
+def layer(**fields):
+    desc = Descriptor(**fields)
+    desc.blocks = fields.get("blocks", 1)
+    desc.band_rows = fields.get("band_rows", 1)
+    return desc
+
+
+def test_tile_steps_of_the_review_layer():
+    # The review's budget: 50,176 busy cycles in F(2x2) and 129,024 in direct mode
+    f2 = layer(mode=spec.MODE_F2, pad=1, in_w=56, in_h=56, in_c=64, out_c=64)
+    direct = layer(mode=spec.MODE_DIRECT, pad=1, in_w=56, in_h=56, in_c=64, out_c=64)
+    assert f2.tile_steps() == 50176
+    assert direct.tile_steps() == 129024
+
+
+def test_read_minimum_counts_shared_beats_once():
+    desc = layer(mode=spec.MODE_1X1, in_w=3, in_h=2, in_c=8, out_c=8)
+    desc.wgt_addr = 0x1000
+    desc.par_addr = 0x2010
+    desc.in_addr = 0x3004
+    desc.in_row_pitch = 24
+    desc.in_plane_pitch = 48
+    size, beats = desc.read_minimum()
+    assert size == 64 + 128 + 2 * 24
+    # Weights 2 beats, parameters 0x2010..0x208f 5 beats, input rows 0x3004..0x3033 2 beats
+    assert beats == 2 + 5 + 2
+
+
+def test_kept_input_needs_room_for_every_plane():
+    desc = layer(mode=spec.MODE_F2, stream=1, pad=1, in_w=14, in_h=14, in_c=40, out_c=16, blocks=2, band_rows=7)
+    desc.in_rp, desc.in_pp = 8, 16 * 8
+    desc.out_rp, desc.out_pp = 8, 14 * 8
+    desc.in_base0, desc.in_base1 = 0, 2 * 16 * 8
+    desc.out_base0, desc.out_base1 = 20000, 30000
+    assert desc.check() == 0
+    assert not desc.keeps_input()
+    desc.in_base1 = 10000
+    assert desc.keeps_input()
+    desc.blocks = 5
+    desc.in_base1 = 5 * 16 * 8
+    assert desc.keeps_input()
+
+
+def test_batches_follow_the_batch_rule():
+    # 28 tile columns: two rows a batch; F(4x4) segments of 16 tiles; pooled direct pairs of rows
+    f2 = layer(mode=spec.MODE_F2, pad=1, in_w=56, in_h=56, in_c=8, out_c=8, band_rows=7)
+    assert [tiles for *_, tiles in gen_case.batches(f2)] == [56, 56, 56, 28] * 4
+    f4 = layer(mode=spec.MODE_F4, fmt=1, pad=1, in_w=80, in_h=4, in_c=8, out_c=8, band_rows=1)
+    assert [tiles for *_, tiles in gen_case.batches(f4)] == [16, 4]
+    pooled = layer(mode=spec.MODE_DIRECT, pad=1, pool=spec.POOL_MAX, in_w=640, in_h=4, in_c=8, out_c=8, band_rows=4)
+    assert [tiles for *_, tiles in gen_case.batches(pooled)] == [64, 16, 64, 16]
+
+
+def test_budget_covers_the_measured_layers():
+    # Cycles of the 56x56x64-to-64 runs of make perf at 150-cycle reads and 20% backpressure
+    for mode, measured in ((spec.MODE_DIRECT, 136222), (spec.MODE_F2, 57296)):
+        desc = layer(mode=mode, pad=1, in_w=56, in_h=56, in_c=64, out_c=64, blocks=8,
+                     band_rows=14 if mode == spec.MODE_DIRECT else 7)
+        desc.in_row_pitch, desc.in_plane_pitch = 56 * 8, 56 * 56 * 8
+        desc.out_row_pitch, desc.out_plane_pitch = 56 * 8, 56 * 56 * 8
+        cycles = gen_case.layer_cycles(desc, 150, 20, 1.25)
+        assert measured < 2 * cycles < 8 * measured
