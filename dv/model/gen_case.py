@@ -247,6 +247,8 @@ class Case:
                 rows = [value for value in rows if value % 2 == 0]
             item["band_rows"] = int(rng.choice(rows))
             item["blocks"] = int(rng.integers(1, (probe.ib if item["stream"] else probe.ob) + 1))
+            if data.get("random_keep_input") and item["stream"]:
+                item["keep_input"] = True
             if data.get("random_stream_shape") and item["stream"]:
                 # Several chunks with a short last one, and several bands where the layer has the rows
                 uneven = [blocks for blocks in range(2, probe.ib) if probe.ib % blocks]
@@ -594,6 +596,8 @@ class Case:
         pins = {}
         for name, (number, other) in item.get("region_at", {}).items():
             pins[name] = self.layers[int(number)][1].filled_regions()[other][0]
+        for name, (number, other) in item.get("region_below", {}).items():
+            pins[name] = ("below", self.layers[int(number)][1].filled_regions()[other][0])
         floor = 0
         if item.get("regions_after_layers"):
             for _, earlier, _ in self.layers:
@@ -623,13 +627,15 @@ class Case:
         for rows in candidates:
             desc.band_rows = rows
             for aligned in (True, False):
-                if self.place_regions(desc, reserved, aligned, modulo, pins or {}, floor, item.get("keep_input")):
+                if self.place_regions(
+                    desc, reserved, aligned, modulo, pins or {}, floor, item.get("keep_input"), item.get("region_gap", {})
+                ):
                     return
         if item["expect_check"]:
             return
         raise CaseError("the layer's regions do not fit the scratchpad")
 
-    def place_regions(self, desc, reserved, aligned, modulo, pins=None, floor=0, keep=False):
+    def place_regions(self, desc, reserved, aligned, modulo, pins=None, floor=0, keep=False, gaps=None):
         shapes = {}
         # Leave room for IB planes in each IN region where a streaming layer is to keep its input
         for name, region in desc.regions(kept=bool(keep)).items():
@@ -642,8 +648,16 @@ class Case:
         cursor = floor
         bases = {}
         reserved = list(reserved)
+        resolved = {}
         for name, base in (pins or {}).items():
             row_pitch, plane_pitch, planes, rows, words = shapes[name]
+            if isinstance(base, tuple):
+                # End the region's checked extent, min(BLOCKS, IB) planes, just below the earlier region
+                checked = min(desc.blocks, desc.ib) if name.startswith("IN") and desc.streams else planes
+                base = (base[1] - ((checked - 1) * plane_pitch + (rows - 1) * row_pitch + words)) // 16 * 16
+                if base < 0:
+                    return False
+            resolved[name] = base
             reserved.append((base, base + (planes - 1) * plane_pitch + (rows - 1) * row_pitch + words - 1))
         for name in ("IN0", "IN1", "RES0", "RES1", "OUT0", "OUT1"):
             row_pitch, plane_pitch, planes, rows, words = shapes[name]
@@ -651,9 +665,10 @@ class Case:
             if not desc.res and name.startswith("RES"):
                 bases[name] = 0
                 continue
-            if name in (pins or {}):
-                bases[name] = pins[name]
+            if name in resolved:
+                bases[name] = resolved[name]
                 continue
+            cursor += int((gaps or {}).get(name, 0))
             while True:
                 last = cursor + size - 1
                 clash = [span for span in reserved if span[0] <= last and cursor <= span[1]]
