@@ -92,11 +92,12 @@ perf-reported:
 	    print "perf: figures reported, no targets" \
 	  }' $(patsubst %,$(PERF_DIR)/reported/test/%.s1.log,$(PERF_REPORTED))
 
-# Deep layers in INT8 F(2x2) and direct, and two chained layers. These runs take
-# up to hours each, so each can be picked alone with PERF_DEEP_CASES.
+# Deep layers in INT8 F(2x2) and direct, two chained layers, and the 7x7x512 layer
+# in the streaming order beside its resident run. These runs take up to hours
+# each, so each can be picked alone with PERF_DEEP_CASES.
 PERF_DEEP := deep_int8_28x28_128_f2 deep_int8_14x14_256_f2 deep_int8_14x14_256_chain_f2 \
 	deep_int8_7x7_512_f2 deep_int8_28x28_128_direct deep_int8_14x14_256_direct \
-	deep_int8_7x7_2048_f2 deep_int8_7x7_512_direct deep_int8_7x7_2048_direct
+	deep_int8_7x7_2048_f2 deep_int8_7x7_512_f2_stream deep_int8_7x7_512_direct deep_int8_7x7_2048_direct
 PERF_DEEP_CASES ?= $(PERF_DEEP)
 PERF_DEEP_JOBS ?= 2
 PERF_DEEP_DIR := $(PERF_DIR)/deep
