@@ -306,7 +306,7 @@ class Descriptor:
         return result
 
     def keeps_input(self):
-        """A streaming layer keeps its band's input when IN0 and IN1 with IB planes fit beside every other region."""
+        """A streaming layer keeps its band's input when IN0 and IN1 with IB planes pass the fit, overlap and pitch checks."""
         if not self.streams:
             return False
         regions = self.regions(kept=True)
@@ -319,7 +319,8 @@ class Descriptor:
             others = [span for other, span in extents.items() if other != name] + tensors
             if any(overlaps(extent, span) for span in others):
                 return False
-        return True
+        _, row_pitch, plane_pitch, planes, rows, _ = regions["IN0"]
+        return planes == 1 or plane_pitch >= rows * row_pitch
 
     def filled_regions(self):
         """Regions with the extent that the layer fills, a kept input with all its IB planes."""
