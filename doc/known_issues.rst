@@ -46,7 +46,7 @@ Weaknesses
    * - Format change spacing at the top level
      - the accumulator needs an INT8 step to arrive at least 7 cycles after the last FP16 step. The accumulator's bench checks that spacing (``acc_fp_mixed_tight``). At the top level the closest format changes are those of the ``*_tight`` cases, with 17 to 22 idle array cycles between the layers, because the sequencer's flush empties the array first. No top-level case reaches the 7-cycle spacing itself.
    * - Short passes on 7x7 layers
-     - a 7x7 F(2x2) layer has 16 tiles, so each of its passes is 16 steps long, and the array idles for 9 cycles after every pass while the next weight set fills (see Short passes). This limits such layers to 64% busy, below the 71.1% that their weight reads allow at the memory model's 80% read ready. ``make perf-deep`` measures 61.3% on the 7x7x2,048-to-512 layer, which reads its input once per band (1.00 times the least bytes the layer needs), and 58.2% on 7x7x512-to-512 in the streaming order with a kept input. With ``+mac_gaps=1`` the testbench prints the 9-cycle gaps. Direct 7x7 layers have passes of 7 steps.
+     - a 7x7 F(2x2) layer has 16 tiles, so each of its passes is 16 steps long, and the array idles for 9 cycles after every pass while the next weight set fills (see Short passes). This limits such layers to 64% busy, below the 71.1% that their weight reads allow at the memory model's 80% read ready. ``make perf-deep`` measures 61.3% on the 7x7x2,048-to-512 layer, which reads its input once per band (1.00 times the least bytes the layer needs), and 58.2% on 7x7x512-to-512 in the streaming order with a kept input. With ``+mac_gaps=1`` the testbench prints the 9-cycle gaps. Direct 7x7 layers have passes of 7 steps, and 7x7x512-to-512 in direct mode is busy in 63.6% of cycles, about 4 idle cycles a pass; its weight reads would allow 100%.
    * - Resident order on narrow deep layers
      - the 7x7x512-to-512 F(2x2) layer fits the resident order in 22 weight groups of 3 output blocks, and each group loads the input band again. It reads 1.32 times its least bytes and keeps the array busy in 48.7% of cycles, against 1.00 times and 58.2% in the streaming order with a kept input (``make perf-deep``). Software that picks the resident order whenever it fits loses on such layers.
    * - Fenced layer boundary
