@@ -64,7 +64,7 @@ interface specification and pushes tasks into four queues:
 
 - loads (DMA read engine): input bands with their padding box, residual
   bands, weight groups or chunks, parameter records, and in the streaming
-  order without a kept input the batch's input rows of each chunk;
+  order with KEEP clear the batch's input rows of each chunk;
 - stores (DMA write engine): the band's output box, clipped to the image;
 - weight requests (kernel transform): one per pass;
 - steps (input transform): one per tile and pass, with idle steps that pad
@@ -91,9 +91,9 @@ Scoreboard
      - FREE, USER (drain writes), READY (full) after the last drain write of the band, DMA (storing), FREE after the store's last scratchpad read
 
 An IN slot with a band's whole input (the resident order, and the streaming
-order with a kept input) serves every task of the band: the band's first task
+order with KEEP) serves every task of the band: the band's first task
 claims it from READY, the later ones find it in USER, and the retire of the
-band's last task frees it. Without a kept input each chunk's input rows have
+band's last task frees it. With KEEP clear each chunk's input rows have
 their own IN slot, which its one task claims and frees. In the streaming
 order the chunks' weights alternate between WGT0 and WGT1, so the next
 chunk's weights, also those of the next output block's first chunk, load
@@ -112,8 +112,8 @@ queue, and the queues cannot deadlock.
 
 A new layer's first task waits until no queued or running task of an older
 layer uses a region that overlaps one of the new layer's regions. Each
-region's extent is the one that the layer fills, so a kept streaming input
-counts with all its IB planes. A slot that
+region's extent is the one that the descriptor checks size, so a streaming
+input with KEEP counts with all its IB planes. A slot that
 is FREE but still has a queued user (for example an OUT slot whose next band
 has not started to drain) counts as in use, so a later layer cannot load into
 a region that an older layer is about to write.

@@ -333,6 +333,10 @@ as zero.
      - PAD
      - one pixel of padding on each side (3x3 modes)
    * - 0
+     - [7]
+     - KEEP
+     - keep the input band in the streaming order (see Region shapes)
+   * - 0
      - [9:8]
      - ACT
      - 0 none, 1 ReLU, 2 ReLU6, 3 leaky ReLU
@@ -559,7 +563,7 @@ number in ERR_CODE[15:8]. An invalid descriptor is an error like any other
      - BLOCKS is 0, or above 32 in the resident order
    * - 10
      - REGION_FIT
-     - a region used by the layer, or a scratchpad source or destination tensor, runs past scratchpad word 65,535 (regions are sized for BAND_ROWS as given, even where it exceeds TR, and the IN regions of the streaming order for min(BLOCKS, IB) planes)
+     - a region used by the layer, or a scratchpad source or destination tensor, runs past scratchpad word 65,535 (regions are sized for BAND_ROWS as given, even where it exceeds TR, and the IN regions for the planes of Region shapes)
    * - 11
      - OVERLAP
      - two regions used by the layer overlap, or a scratchpad source or destination tensor overlaps one of them
@@ -669,7 +673,7 @@ set.
      - Rows
      - Pixels per row
    * - IN
-     - IB (resident); IB with a kept input, else min(BLOCKS, IB) (streaming)
+     - IB (resident); IB with KEEP, else min(BLOCKS, IB) (streaming)
      - band input rows
      - band input columns
    * - RES
@@ -683,19 +687,13 @@ set.
 
 Depthwise layers hold BLOCKS planes in IN as well (resident order).
 
-A streaming layer keeps its input when the IN0 and IN1 regions, each with IB
-planes at the IN plane pitch, would pass the REGION_FIT, OVERLAP and PITCH
-checks: both end at or below word 65,535, they overlap neither each other,
-nor the layer's RES and OUT regions, nor its scratchpad source or
-destination tensor, and with IB above one the IN plane pitch is at least
-the band input rows times the IN row pitch. The tiler decides this from the
-descriptor. The checks of
-Descriptor checks use min(BLOCKS, IB) IN planes either way, so the decision
-never makes a descriptor invalid. When IB is at most BLOCKS both shapes are
-the same, and every valid streaming layer keeps its input. A kept input
-holds IB planes in each IN region, and that is the extent seen by the
-cross-layer region wait and the extent that a resident tensor must not
-overlap.
+KEEP takes effect only in a layer that streams (STREAM set, mode not
+depthwise) and is ignored in every other layer. With KEEP in effect each IN
+region holds IB planes, and that extent is the one used by the REGION_FIT,
+OVERLAP and PITCH checks, by the cross-layer region wait and by the rule that
+a resident tensor must not overlap a running layer's regions. A streaming
+layer whose IN regions cannot hold IB planes is thus an invalid descriptor
+with KEEP set. Clear KEEP to run it with min(BLOCKS, IB) planes.
 
 A row pitch of 4 modulo 16 words makes the Winograd and direct windows
 conflict-free across the banks. Other pitches are legal; bank conflicts cost
@@ -794,16 +792,17 @@ others floor(IB/n), so IB = 20 with BLOCKS 8 gives chunks of 7, 7 and 6
 blocks. Depthwise layers ignore STREAM and always run in the resident
 order.
 
-With a kept input (see Region shapes) each band first loads its input band,
+With KEEP set (see Region shapes) each band first loads its input band,
 every input block, into IN and, with RES, the residual band of every output
 block. For each batch and output block the block's parameter records are
 loaded, then each chunk loads its weights and is computed from the kept
 input, and the accumulated sums carry from chunk to chunk. The input is read
 once per band, and only weights and parameters are loaded per output block.
 
-Without a kept input the order of tasks is the same, but the band loads no
-input; each chunk loads the batch's input rows of its own input blocks
-together with its weights, so the input is read once per output block.
+With KEEP clear the order of tasks is the same, but the band loads no input.
+Each chunk loads the batch's input rows of its own input blocks together
+with its weights, so the input is read once per output block. This holds
+also when IB is at most BLOCKS and the whole input would fit.
 
 In both cases the band's output, every output block, is stored after its last
 batch. The streaming order places layers whose weights or input band do not
@@ -1166,6 +1165,16 @@ A descriptor younger than one that has failed never reports an error of its
 own. An error that meets an older descriptor's store is thus reported against
 the descriptor it belongs to, never lost.
 
+An accumulation over input-channel chunks that the failing descriptor had
+begun still runs its remaining compute tasks, from whatever the buffers hold
+and without new bursts, so that the accumulator ends with no open sum. Its
+partial sums are never stored. They are discarded with the rest of the
+failing descriptor's work, and its regions and the memory its stores had
+written hold undefined data. At the halt the queues, the scoreboard and the
+pipelines are clear, as after an abort, so no task of the failing
+descriptor holds a slot. CTRL.ERR_CLEAR reruns the failing descriptor from
+its first task.
+
 Abort
 -----
 
@@ -1207,6 +1216,8 @@ Where requests meet
      - the new layer's first task waits until no queued or running task of an older layer uses an overlapping region; resident tensors count as regions
    * - A layer that reads memory an older layer writes
      - defined only with FENCE set on the reader
+   * - A layer that reads a resident tensor that an older layer writes, without FENCE
+     - defined by the region wait: the reader's first task waits until the writer has completed
    * - Two units on one scratchpad bank in one cycle
      - one is granted; the order is free and costs cycles, never data
    * - PROD_IDX written during an abort

@@ -36,7 +36,9 @@ Weaknesses
    * - No load lookahead across layers
      - a layer's first band loads only after the previous layer has issued all its tasks, so back-to-back layers leave the array idle at the boundary. No measured case covers this.
    * - Narrow deep INT8 layer
-     - the 7x7, 2,048-to-512-channel F(2x2) layer of design review finding 9 kept the array busy in 14.5% of its 1,836,916 cycles (``measure_int8_7x7_2048_f2`` in ``make perf``), measured before the streaming order could keep its input and before load rows shared read bursts. Each 7-pixel input row was then an AXI burst of 2 or 3 beats that held one of the 16 read slots for the 150-cycle read latency. With shared bursts and the streaming order of that time (input loaded again for every output block, chunks of 227 and 29 input blocks) it measured 22.6% of 1,159,187 cycles. The read slots then no longer set the pace, but the realigner, which writes the weights as well, needs by count 7,680 chunk cycles for an output block's input (2,560 rows of 3 chunks, pad rows included) and 4,608 for its weights, against 4,096 cycles of compute. The streaming order now keeps the input for the band when both IN regions have room for every input block, and splits the 256 input blocks into two chunks of 128. The case generator still places the streaming IN regions back to back with min(BLOCKS, IB) planes, so this case does not keep its input until the generator leaves room for IB planes; the figure has not been measured with both changes. The weights alone allow 71.1% busy at the memory model's 80% read ready. No requirement sets a figure.
+     - the 7x7, 2,048-to-512-channel F(2x2) layer of design review finding 9 kept the array busy in 14.5% of its 1,836,916 cycles (``measure_int8_7x7_2048_f2`` in ``make perf``), measured before the streaming order could keep its input and before load rows shared read bursts. Each 7-pixel input row was then an AXI burst of 2 or 3 beats that held one of the 16 read slots for the 150-cycle read latency. With shared bursts and the streaming order of that time (input loaded again for every output block, chunks of 227 and 29 input blocks) it measured 22.6% of 1,159,187 cycles. The read slots then no longer set the pace, but the realigner, which writes the weights as well, needs by count 7,680 chunk cycles for an output block's input (2,560 rows of 3 chunks, pad rows included) and 4,608 for its weights, against 4,096 cycles of compute. The streaming order now keeps the input for the band when the descriptor sets KEEP, and splits the 256 input blocks into two chunks of 128. This case does not set KEEP, so it still loads the input rows once per output block; ``make perf-deep`` runs the layer with KEEP. The weights alone allow 71.1% busy at the memory model's 80% read ready. No requirement sets a figure.
+   * - KEEP sizes both IN regions
+     - with KEEP both IN0 and IN1 must hold IB planes, also in a layer of one band and one strip, which never loads IN1. The 7x7, 2,048-to-512-channel F(2x2) layer (BAND_ROWS 4, IB 256, 10 band input rows) needs 2 x 256 x 10 x IN_RP words, so 102,400 words with an IN row pitch of 20 and the descriptor is invalid with KEEP. With the IN row pitch at its 5 words per row it needs 25,600 words and fits.
    * - Kept input at band boundaries
      - with a kept input, the load of the next band's input is queued only after the tiler has queued every task of the current band, and the tiler runs about six tasks ahead of compute. A band input that takes longer to load than those tasks take to compute leaves the array idle at each band boundary. Layers of one band (such as 7x7 and 14x14 deep layers with BAND_ROWS covering the image) are not affected. No measured case covers this.
    * - First F(4x4) tile of a pass
@@ -99,7 +101,7 @@ Verification limits
    * - Coverage counting
      - hits made while reset is asserted count. Verilator counts no continuous assignment as a line, and never counts a branch or line whose body is a ``return`` inside a function, whatever calls the function, so branch points of ``pnp_itx_fetch``, ``pnp_vpu_lane`` and ``pnp_vpu_pool`` and three lines of ``pnp_seq_comp`` show as missed although the cases take them. ``pnp_ktx_csa.sv`` line 43 tests a parameter that is true in every instance.
    * - Tiler wait for the compute queue
-     - with a kept input a chunk queues only its weight load, so the compute queue fills when compute falls behind, and the tiler waits in T_STASK (``pnp_seq_tiler.sv``). The sequencer's unit tests ``seq_keep`` and ``seq_keep_edge`` print the waiting cycles. At the top level a probe bound into the tiler, outside the suite, counted 420 to 4,518 waiting cycles in the streaming cases with a kept input and several chunks (``stream_keep_balanced``, ``stream_compute_behind_keep`` and others); no cover point counts it.
+     - with KEEP a chunk queues only its weight load, so the compute queue fills when compute falls behind, and the tiler waits in T_STASK (``pnp_seq_tiler.sv``). The sequencer's unit tests ``seq_keep`` and ``seq_keep_edge`` print the waiting cycles. At the top level a probe bound into the tiler, outside the suite, counted 420 to 4,518 waiting cycles in the streaming cases with a kept input and several chunks (``stream_keep_balanced``, ``stream_compute_behind_keep`` and others), measured while the input was kept without KEEP. Those cases do not set KEEP, so they now run the chunk path; no cover point counts it.
    * - Accuracy from RTL runs
      - the testbench has no memory dump, so the RTL figure of ``make accuracy`` reads the output bytes of top-level runs that passed the bit-exact check against the model. A run that fails gives no figure and fails the target.
    * - Cases the script cannot target
