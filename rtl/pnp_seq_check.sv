@@ -19,7 +19,7 @@ module pnp_seq_check
     output layer_cfg_t o_cfg
 );
 
-  localparam int unsigned PRODUCTS = 19;
+  localparam int unsigned PRODUCTS = 18;
   localparam int unsigned DIV_W = 12;
   localparam int unsigned PROD_W = 48;
   localparam int unsigned EXT_W = 34;
@@ -62,8 +62,7 @@ module pnp_seq_check
     P_RES_STRIDE,
     P_OUT_STRIDE,
     P_CHUNK_WGT,
-    P_CHUNK_PLANE,
-    P_KEEP_PLANES
+    P_CHUNK_PLANE
   } product_e;
 
   ck_state_e state_r;
@@ -139,13 +138,6 @@ module pnp_seq_check
   logic [EXT_W-1:0] src_last_c;
   logic [EXT_W-1:0] dst_last_c;
   logic [EXT_W-1:0] in_off;
-  logic [EXT_W-1:0] keep_off_c;
-  logic [EXT_W-1:0] keep_off;
-  logic [1:0] keep_past;
-  logic [1:0] keep_past_r;
-  spans_t keep_spans;
-  spans_t keep_spans_r;
-  logic keep_ok;
   logic [EXT_W-1:0] res_off;
   logic [EXT_W-1:0] out_off;
   logic [EXT_W-1:0] src_last;
@@ -217,8 +209,9 @@ module pnp_seq_check
         CK_IDLE: begin
           if (i_valid) begin
             desc_r <= i_desc;
-            // Depthwise layers ignore STREAM and run in the resident order
+            // Depthwise layers ignore STREAM and KEEP and run in the resident order
             desc_r.stream <= i_desc.stream && (i_desc.mode != MODE_DW);
+            desc_r.keep <= i_desc.keep && i_desc.stream && (i_desc.mode != MODE_DW);
             idx_r <= i_desc_idx;
             k3_r <= i_desc.mode inside {MODE_DIRECT, MODE_WINO2, MODE_WINO4, MODE_DW};
             direct_r <= i_desc.mode inside {MODE_DIRECT, MODE_DW, MODE_CONV1, MODE_MATMUL};
@@ -251,7 +244,8 @@ module pnp_seq_check
           res_rows_r <= 18'(desc_r.band_rows) << th_log_r;
           out_rows_r <= (desc_r.post.pool != POOL_NONE) ? (18'(desc_r.band_rows) << th_log_r) >> 1 :
               18'(desc_r.band_rows) << th_log_r;
-          in_planes_r <= desc_r.stream ? ((14'(desc_r.blocks) < ib_r) ? 14'(desc_r.blocks) : ib_r) :
+          in_planes_r <= (desc_r.stream && !desc_r.keep) ?
+              ((14'(desc_r.blocks) < ib_r) ? 14'(desc_r.blocks) : ib_r) :
               (desc_r.mode == MODE_DW ? 14'(desc_r.blocks) : ib_r);
           ro_planes_r <= desc_r.stream ? ob_r : 14'(desc_r.blocks);
           dst_w_r <= (desc_r.post.pool != POOL_NONE) ? out_w_r >> 1 : out_w_r;
@@ -439,10 +433,6 @@ module pnp_seq_check
         mul_a = 32'(desc_r.in_pp);
         mul_b = 16'(chunk_max_r);
       end
-      P_KEEP_PLANES: begin
-        mul_a = 32'(desc_r.in_pp);
-        mul_b = 16'(ib_r - 14'd1);
-      end
       P_RES_STRIDE: begin
         mul_a = desc_r.res_plane_pitch;
         mul_b = 16'(desc_r.blocks);
@@ -485,8 +475,6 @@ module pnp_seq_check
   // Region extents, as offsets of the last word from the base
   assign in_off_c = EXT_W'(prod_r[P_IN_PLANES]) + EXT_W'(prod_r[P_IN_ROWS]) + EXT_W'(in_wpr_r) -
       EXT_W'(1);
-  assign keep_off_c = EXT_W'(prod_r[P_KEEP_PLANES]) + EXT_W'(prod_r[P_IN_ROWS]) +
-      EXT_W'(in_wpr_r) - EXT_W'(1);
   assign res_off_c = EXT_W'(prod_r[P_RES_PLANES]) + EXT_W'(prod_r[P_RES_ROWS]) +
       EXT_W'(res_wpr_r) - EXT_W'(1);
   assign out_off_c = EXT_W'(prod_r[P_OUT_PLANES]) + EXT_W'(prod_r[P_OUT_ROWS]) +
@@ -526,20 +514,12 @@ module pnp_seq_check
     spans[7].used = desc_r.dst_spad;
     spans[7].lo = desc_r.out_addr[19:4];
     spans[7].hi = (dst_last >= EXT_W'(SPAD_TOP * 16)) ? '1 : dst_last[19:4];
-    keep_spans = spans;
-    keep_spans[0] = make_span(1'b1, desc_r.in_base[0], keep_off);
-    keep_spans[1] = make_span(1'b1, desc_r.in_base[1], keep_off);
-    keep_past[0] = runs_past(desc_r.in_base[0], keep_off);
-    keep_past[1] = runs_past(desc_r.in_base[1], keep_off);
   end
 
   // Extents, then spans and fits, each a stage of their own for timing
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       in_off <= '0;
-      keep_off <= '0;
-      keep_spans_r <= '0;
-      keep_past_r <= '0;
       res_off <= '0;
       out_off <= '0;
       src_last <= '0;
@@ -550,15 +530,12 @@ module pnp_seq_check
       pitch_fail_r <= 1'b0;
     end else if (state_r == CK_EXT) begin
       in_off   <= in_off_c;
-      keep_off <= keep_off_c;
       res_off  <= res_off_c;
       out_off  <= out_off_c;
       src_last <= src_last_c;
       dst_last <= dst_last_c;
     end else if (state_r == CK_SPAN) begin
       spans_r <= spans;
-      keep_spans_r <= keep_spans;
-      keep_past_r <= keep_past;
       fit_fail_r <= fit_fail;
       group_fail_r <= group_fail;
       pitch_fail_r <= pitch_fail;
@@ -590,17 +567,6 @@ module pnp_seq_check
         (desc_r.post.res_en && ((18'(desc_r.res_rp) < res_wpr_r) ||
          ((ro_planes_r > 14'd1) &&
           (PROD_W'(desc_r.res_pp) < prod_r[P_RES_ROWS] + PROD_W'(desc_r.res_rp)))));
-  end
-
-  // A streaming input is kept when its IB planes in both IN regions would pass checks 10, 11 and 13
-  always_comb begin
-    keep_ok = desc_r.stream && (keep_past_r == '0) &&
-        ((ib_r == 14'd1) || (PROD_W'(desc_r.in_pp) >= prod_r[P_IN_ROWS] + PROD_W'(desc_r.in_rp)));
-    for (int a = 0; a < 2; a++) begin
-      for (int b = a + 1; b < SPANS; b++) begin
-        keep_ok &= !span_overlap(keep_spans_r[a], keep_spans_r[b]);
-      end
-    end
   end
 
   // First failing check in number order
@@ -670,7 +636,7 @@ module pnp_seq_check
           LANES'((9'd1 << desc_r.out_c[2:0]) - 9'd1);
       cfg_r.band_in_rows <= DIM_W'(band_in_rows_r);
       cfg_r.band_in_cols <= DIM_W'(band_in_cols_r);
-      cfg_r.in_ext <= keep_ok ? SPAD_AW'(keep_off) : SPAD_AW'(in_off);
+      cfg_r.in_ext <= SPAD_AW'(in_off);
       cfg_r.res_ext <= SPAD_AW'(res_off);
       cfg_r.out_ext <= SPAD_AW'(out_off);
       cfg_r.group_wgt_bytes <= 32'(prod_r[P_GROUP_WORDS] << 5);
@@ -680,11 +646,11 @@ module pnp_seq_check
       cfg_r.group_res_stride <= 32'(prod_r[P_RES_STRIDE]);
       cfg_r.group_out_stride <= 32'(prod_r[P_OUT_STRIDE]);
       cfg_r.chunk_in_stride <= 32'(prod_r[P_IN_STRIDE]);
-      cfg_r.keep <= keep_ok;
+      cfg_r.keep <= desc_r.keep;
       cfg_r.chunk_max <= BLK_W'(chunk_max_r);
       cfg_r.chunk_big <= chunk_big_r;
       cfg_r.chunk_plane_stride <= SPAD_AW'(prod_r[P_CHUNK_PLANE]);
-      cfg_r.spans <= keep_ok ? keep_spans_r : spans_r;
+      cfg_r.spans <= spans_r;
     end
   end
 

@@ -146,6 +146,8 @@
 #define PNP_DESC_STRIDE2_MASK   0x00000020u
 #define PNP_DESC_PAD_SHIFT      6u
 #define PNP_DESC_PAD_MASK       0x00000040u
+#define PNP_DESC_KEEP_SHIFT     7u
+#define PNP_DESC_KEEP_MASK      0x00000080u
 #define PNP_DESC_ACT_SHIFT      8u
 #define PNP_DESC_ACT_MASK       0x00000300u
 #define PNP_DESC_POOL_SHIFT     10u
