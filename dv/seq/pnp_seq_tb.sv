@@ -36,6 +36,7 @@ module pnp_seq_tb;
     int region_start;
     int strip;
     int in_room;
+    int keep;
     int layout;
   } shape_t;
 
@@ -265,25 +266,31 @@ module pnp_seq_tb;
     return ib / n + ((c < ib % n) ? 1 : 0);
   endfunction
 
-  // The kept-input rule of the specification, from the descriptor's fields
+  // KEEP takes effect only in a layer that streams
   function automatic int keeps_input(input shape_t sh, input desc_t d);
+    return (runs_stream(sh) && d.keep) ? 1 : 0;
+  endfunction
+
+  // First of checks 10, 11 and 13 that the IN regions fail with IB planes, or 0
+  function automatic int keep_check(input shape_t sh, input desc_t d);
     geo_t g;
     longint lo[8], hi[8];
     bit used[8];
     longint ext, bytes;
     int rows, ro_planes;
-    if (!runs_stream(sh)) return 0;
+    bit fit, overlap, pitch;
     g = geo_of(sh);
-    if (g.ib > 1 && longint'(d.in_pp) < longint'(g.band_in_rows) * d.in_rp) return 0;
+    pitch = g.ib > 1 && longint'(d.in_pp) < longint'(g.band_in_rows) * d.in_rp;
     ext = longint'(g.ib - 1) * d.in_pp + longint'(g.band_in_rows - 1) * d.in_rp +
         words_of(g.band_in_cols, sh.fp16) - 1;
     ro_planes = g.ob;
     rows = sh.band_rows * g.th;
+    fit = 0;
     for (int k = 0; k < 2; k++) begin
       used[k] = 1;
       lo[k] = d.in_base[k];
       hi[k] = lo[k] + ext;
-      if (hi[k] > 65535) return 0;
+      if (hi[k] > 65535) fit = 1;
       used[2+k] = sh.res != 0;
       lo[2+k] = d.res_base[k];
       hi[2+k] = lo[2+k] + longint'(ro_planes - 1) * d.res_pp + longint'(rows - 1) * d.res_rp +
@@ -305,10 +312,14 @@ module pnp_seq_tb;
     hi[7] = (bytes + longint'(g.ob - 1) * d.out_plane_pitch +
              longint'((sh.pool ? g.ph : g.out_h) - 1) * d.out_row_pitch +
              words_of(sh.pool ? g.pw : g.out_w, sh.fp16) * 16 - 1) / 16;
+    overlap = 0;
     for (int a = 0; a < 2; a++)
     for (int b = a + 1; b < 8; b++)
-    if (used[b] && lo[a] <= hi[b] && lo[b] <= hi[a]) return 0;
-    return 1;
+    if (used[b] && lo[a] <= hi[b] && lo[b] <= hi[a]) overlap = 1;
+    if (fit) return 10;
+    if (overlap) return 11;
+    if (pitch) return 13;
+    return 0;
   endfunction
 
   // Descriptor with regions packed one after another from word 0
@@ -324,6 +335,7 @@ module pnp_seq_tb;
     d.stride2 = sh.s2;
     d.pad = sh.pad;
     d.stream = sh.stream;
+    d.keep = sh.keep;
     d.src_spad = sh.src_spad;
     d.dst_spad = sh.dst_spad;
     d.in_w = sh.in_w;
@@ -388,8 +400,8 @@ module pnp_seq_tb;
     at += rp * rows * ro_planes;
     d.out_base[1] = at;
 
-    // Layouts that fail one part of the kept-input rule: IN1 whose IB planes run past
-    // the last word, or a plane pitch below the plane size
+    // Layouts whose IN regions cannot hold IB planes: IN1 would run past the last
+    // word, or the plane pitch is below the plane size
     if (sh.layout == 1) begin
       g = geo_of(sh);
       d.in_base[1] = 65536 - ((in_planes_of(sh, 0) < sh.blocks ? in_planes_of(sh, 0) : sh.blocks) - 1) *
@@ -425,6 +437,7 @@ module pnp_seq_tb;
   } exp_step_t;
 
   exp_task_t exp_task_q[exp_kind_e][$];
+  int exp_in_loads[int];
   exp_step_t exp_step_q[$];
   int model_on = 1;
   int model_steps;
@@ -532,6 +545,7 @@ module pnp_seq_tb;
     // Depthwise layers with STREAM set run one chunk per output block (known issue)
     stream = runs_stream(sh);
     keep = keeps_input(sh, desc_tab[idx]);
+    exp_in_loads[idx] = 0;
     for (tc0 = 0; tc0 < g.tc_run; tc0 += g.stc) begin
       int last_strip, st_x0, st_cols, w, h;
       sc = min2(g.stc, g.tc - tc0);
@@ -553,6 +567,7 @@ module pnp_seq_tb;
           int ntr, st_y0, st_rows;
           tile_pos_t batches[$][$];
           ntr = min2(sh.band_rows, g.tr - tr0);
+          if (!stream || keep) exp_in_loads[idx]++;
           if (!stream || keep)
             exp_task_q[E_IN].push_back(etask(
                                        idx,
@@ -581,6 +596,7 @@ module pnp_seq_tb;
                   int nib;
                   nib = chunk_size(g.ib, sh.blocks, c);
                   exp_task_q[E_WGT].push_back(etask(idx, ob * ibp + ib0, nib, 0, 0, 0, 0, 0));
+                  if (!keep) exp_in_loads[idx]++;
                   if (!keep) exp_task_q[E_IN].push_back(etask(
                                              idx,
                                              ib0,
@@ -1333,6 +1349,9 @@ module pnp_seq_tb;
              g.out_w, g.out_h, sh.in_c, sh.out_c, g.tc * g.tr * g.ob);
     $display("layer %0d: stream %0d, kept input %0d, %0d input loads of %0d pixel blocks", idx,
              runs_stream(sh), keeps_input(sh, desc_tab[idx]), in_loads[idx], in_blocks[idx]);
+    if (model_on && exp_in_loads.exists(idx) && in_loads[idx] != exp_in_loads[idx])
+      fail($sformatf("layer %0d: %0d input loads, the model gives %0d", idx, in_loads[idx],
+                     exp_in_loads[idx]));
   endtask
 
   function automatic shape_t mk(input int mode, input int in_w, input int in_h, input int in_c,
@@ -1465,7 +1484,7 @@ module pnp_seq_tb;
     run_layers(l);
   endtask
 
-  // Streaming order with a kept input: balanced chunks, bands, residual, strips, FP16
+  // Streaming order with KEEP: balanced chunks, bands, residual, strips, FP16
   task automatic test_keep();
     shape_t l  [$];
     shape_t sh;
@@ -1493,28 +1512,123 @@ module pnp_seq_tb;
     sh.pool = 1;
     sh.band_rows = 2;
     l.push_back(sh);
+    foreach (l[n]) l[n].keep = 1;
+
+    // KEEP clear and no room for IB planes: the input rows load with each chunk
     sh = mk(MODE_WINO2, 10, 6, 64, 16, 1, 0, 1, 3);
     sh.stream = 1;
     l.push_back(sh);
-    foreach (l[n]) if (keeps_input(l[n], desc_of(l[n], 0)) != (n < 5)) fail("kept-input layout");
+    foreach (l[n]) begin
+      int code;
+      code = keep_check(l[n], desc_of(l[n], 0));
+      if ((code == 0) != (n < 5))
+        fail($sformatf("layout %0d: IN regions with IB planes give check %0d", n, code));
+    end
     run_layers(l);
   endtask
 
-  // Layouts at the edge of the kept-input rule, and streaming descriptors the check refuses
-  task automatic test_keep_edge();
+  // KEEP clear on layers whose input would fit: the input rows still load with each chunk
+  task automatic test_keep_clear();
     shape_t l  [$];
     shape_t sh;
-    desc_t  d;
-    int     idx;
+    int base;
 
-    // IN1 with IB planes would run past the last word
+    // IB at most BLOCKS: one chunk per output block
+    sh = mk(MODE_DIRECT, 12, 5, 24, 16, 1, 0, 2, 4);
+    sh.stream = 1;
+    l.push_back(sh);
+    sh = mk(MODE_CONV1, 30, 4, 20, 24, 0, 0, 1, 3);
+    sh.stream = 1;
+    sh.res = 1;
+    l.push_back(sh);
+
+    // Room for IB planes, three chunks
+    sh = mk(MODE_WINO2, 9, 9, 40, 16, 1, 0, 2, 2);
+    sh.stream = 1;
+    sh.in_room = 1;
+    l.push_back(sh);
+    sh = mk(MODE_WINO4, 40, 9, 40, 16, 1, 0, 1, 2);
+    sh.stream = 1;
+    sh.fp16 = 1;
+    sh.strip = 4;
+    sh.in_room = 1;
+    l.push_back(sh);
+
+    // The first layer again with KEEP, for the load counts
+    sh = l[0];
+    sh.keep = 1;
+    l.push_back(sh);
+    foreach (l[n]) begin
+      int code;
+      code = keep_check(l[n], desc_of(l[n], 0));
+      if (code != 0)
+        fail($sformatf("layout %0d: IN regions with IB planes give check %0d", n, code));
+    end
+    base = done_count;
+    run_layers(l);
+    for (int n = 0; n < 4; n++)
+      if (keeps_input(l[n], desc_tab[base+n])) fail($sformatf("layer %0d: kept input", base + n));
+    if (in_loads[base] <= in_loads[base+4]) fail("KEEP clear loaded the input no more often");
+    $display("KEEP clear: %0d input loads, KEEP set: %0d", in_loads[base], in_loads[base+4]);
+  endtask
+
+  // KEEP set where it has no effect: depthwise layers and the resident order
+  task automatic test_keep_ignored();
+    shape_t l  [$];
+    shape_t sh;
+
+    // Regions packed for BLOCKS planes end at the last word, so IB planes would not fit
+    sh = mk(MODE_DW, 20, 6, 40, 40, 1, 0, 2, 2);
+    sh.stream = 1;
+    sh.res = 1;
+    sh.region_start = 65536 - region_words(sh);
+    l.push_back(sh);
+    sh = mk(MODE_DW, 14, 5, 24, 24, 1, 1, 1, 1);
+    l.push_back(sh);
+    sh = mk(MODE_DIRECT, 12, 5, 40, 16, 1, 0, 2, 2);
+    l.push_back(sh);
+    sh = mk(MODE_WINO2, 9, 9, 24, 16, 1, 0, 2, 1);
+    sh.res = 1;
+    sh.region_start = 65536 - region_words(sh);
+    l.push_back(sh);
+    foreach (l[n]) l[n].keep = 1;
+    if (keep_check(l[0], desc_of(l[0], l[0].region_start)) == 0)
+      fail("depthwise layout would also fit IB planes");
+    run_layers(l);
+    foreach (l[n]) if (in_loads[done_count-l.size()+n] == 0) fail("layer loaded no input");
+  endtask
+
+  // Send one descriptor that the checks must refuse with the given code
+  task automatic expect_invalid(input int idx, input shape_t sh, input desc_t d, input int want,
+                                input string what);
+    longint t0;
+    shape_of[idx] = sh;
+    desc_tab[idx] = d;
+    send(idx, d);
+    t0 = cycle;
+    while (!inval_valid && cycle < t0 + 2000) @(posedge clk);
+    if (!inval_valid) fail($sformatf("%s: check %0d not reported", what, want));
+    else if (inval_code != inval_e'(want) || inval_idx != idx)
+      fail($sformatf("%s: check %0d reported as %0d", what, want, inval_code));
+    else $display("%s: check %0d reported", what, want);
+    @(posedge clk);
+  endtask
+
+  // Layouts at the edge of room for IB planes, and streaming descriptors the checks refuse
+  task automatic test_keep_edge();
+    shape_t l  [$];
+    shape_t bad[$];
+    int want[$];
+    shape_t sh;
+
+    // IN1 with IB planes would run past the last word; KEEP clear
     sh = mk(MODE_WINO2, 8, 8, 40, 16, 1, 0, 2, 2);
     sh.stream = 1;
     sh.in_room = 1;
     sh.layout = 1;
     l.push_back(sh);
 
-    // The plane pitch is too small for IB planes, with one plane per chunk
+    // The plane pitch is too small for IB planes, with one plane per chunk; KEEP clear
     sh = mk(MODE_DIRECT, 12, 4, 24, 8, 1, 0, 1, 1);
     sh.stream = 1;
     sh.in_room = 1;
@@ -1525,36 +1639,156 @@ module pnp_seq_tb;
     sh = mk(MODE_CONV1, 4, 2, 8192, 8, 0, 0, 1, 1);
     sh.stream = 1;
     sh.in_room = 1;
+    sh.keep = 1;
     l.push_back(sh);
 
     // Room for IB planes, a chunk of 255 blocks and one of 254
     sh = mk(MODE_CONV1, 3, 1, 4072, 8, 0, 0, 1, 255);
     sh.stream = 1;
     sh.in_room = 1;
+    sh.keep = 1;
     l.push_back(sh);
-    foreach (l[n]) if (keeps_input(l[n], desc_of(l[n], 0)) != (n >= 2)) fail("kept-input layout");
+    foreach (l[n]) begin
+      int code;
+      code = keep_check(l[n], desc_of(l[n], 0));
+      if ((code == 0) != (n >= 2))
+        fail($sformatf("layout %0d: IN regions with IB planes give check %0d", n, code));
+    end
     run_layers(l);
+
+    // The same layouts with KEEP set, a layer of one band among them, and IN regions packed
+    // for min(BLOCKS, IB) planes
+    sh = l[0];
+    sh.keep = 1;
+    bad.push_back(sh);
+    want.push_back(INV_REGION_FIT);
+    sh.in_h = 3;
+    sh.band_rows = 4;
+    bad.push_back(sh);
+    want.push_back(INV_REGION_FIT);
+    sh = l[1];
+    sh.keep = 1;
+    bad.push_back(sh);
+    want.push_back(INV_PITCH);
+    sh = mk(MODE_WINO2, 10, 6, 64, 16, 1, 0, 1, 3);
+    sh.stream = 1;
+    sh.keep = 1;
+    bad.push_back(sh);
+    want.push_back(INV_OVERLAP);
+    foreach (bad[n]) begin
+      desc_t d;
+      int code;
+      d = desc_of(bad[n], 0);
+      code = keep_check(bad[n], d);
+      if (geo_of(bad[n]).tr > bad[n].band_rows && n == 1) fail("layout is not one band");
+      if (code != want[n])
+        fail($sformatf("layout %0d: IN regions with IB planes give check %0d", n, code));
+      expect_invalid(310 + n, bad[n], d, want[n], $sformatf("KEEP layout %0d", n));
+    end
 
     // BLOCKS 0 in the streaming order fails check 9
     sh = mk(MODE_WINO2, 8, 4, 40, 8, 1, 0, 2, 0);
     sh.stream = 1;
     sh.in_room = 1;
-    d = desc_of(sh, 0);
-    idx = 300;
-    shape_of[idx] = sh;
-    desc_tab[idx] = d;
-    send(idx, d);
-    begin
-      longint t0;
-      t0 = cycle;
-      while (!inval_valid && cycle < t0 + 2000) @(posedge clk);
-      if (!inval_valid) fail("STREAM with 0 blocks: check 9 not reported");
-      else if (inval_code != INV_BLOCKS || inval_idx != idx)
-        fail($sformatf("STREAM with 0 blocks: reported as %0d", inval_code));
-      else $display("STREAM with 0 blocks: check 9 reported");
-    end
+    expect_invalid(300, sh, desc_of(sh, 0), INV_BLOCKS, "STREAM with 0 blocks");
     repeat (100) @(posedge clk);
-    if (!idle) fail("not idle after the invalid descriptor");
+    if (!idle) fail("not idle after the invalid descriptors");
+  endtask
+
+  // An error on a later chunk's weight load of a layer with KEEP: the failing descriptor is
+  // dropped, the block clears, and the descriptor runs again from its first task
+  task automatic test_keep_error();
+    shape_t a, b;
+    geo_t gb;
+    int nth, seen;
+    longint t0;
+    a = mk(MODE_DIRECT, 20, 9, 13, 16, 1, 0, 1, 1);
+    b = mk(MODE_DIRECT, 12, 5, 40, 16, 1, 0, 1, 2);
+    b.stream = 1;
+    b.in_room = 1;
+    b.keep = 1;
+    if (fp_strip) begin
+      b = fp_strip_shape();
+      b.in_room = 1;
+      b.keep = 1;
+    end
+    shape_of[0] = a;
+    shape_of[1] = b;
+    desc_tab[0] = desc_of(a, 0);
+    desc_tab[1] = desc_of(b, 20000);
+    gb = geo_of(b);
+    model_on = 0;
+    send(0, desc_tab[0]);
+    send(1, desc_tab[1]);
+
+    // Fail the weight load of a chunk past the first, at a random place in the layer
+    nth  = $urandom % 6;
+    seen = 0;
+    while (1) begin
+      @(posedge clk);
+      if (load_valid && load_ready && load.desc_idx == 1 && load.kind == TASK_LOAD_WGT &&
+          ((load.ext_addr - WGT_ADDR) / gb.pair_bytes) % gb.ib != 0) begin
+        if (seen == nth) break;
+        seen++;
+      end
+    end
+    repeat (2 + $urandom % 40) @(posedge clk);
+    @(negedge clk);
+    drop_cycle = cycle;
+    drop_idx   = 1;
+    drop_valid = 1'b1;
+    $display("error on weight load %0d of a later chunk: drop of descriptor 1 at cycle %0d", nth,
+             cycle);
+    t0 = cycle;
+    while (!(idle && load_q.size() == 0 && read_q.size() == 0 && write_q.size() == 0 &&
+             retire_q.size() == 0 && drain_q.size() == 0 && post_q.size() == 0)) begin
+      @(negedge clk);
+      if (cycle > t0 + 100000) begin
+        fail("no halt after the error");
+        break;
+      end
+    end
+    repeat (4) @(negedge clk);
+    if (!idle) fail("idle dropped again with nothing to do");
+    $display("halted %0d cycles later, %0d loads of the open accumulation", cycle - t0,
+             issued_after_drop);
+    if (issued_after_drop > 6) fail("failing descriptor kept loading");
+    if (acc[0].valid || acc[1].valid) fail("an accumulation is still open at the halt");
+    foreach (done_order[n]) if (done_order[n] != 0) fail("failing descriptor completed");
+    if (done_order.size() != 1)
+      fail($sformatf("older descriptor did not complete: %p", done_order));
+    check_layer(0);
+
+    // Clear, then check that nothing of the failing descriptor is left
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    drop_valid = 1'b0;
+    @(negedge clk);
+    for (int n = 0; n < SLOTS; n++)
+      if (slot_state[n] != SLOT_FREE) fail($sformatf("slot %0d not free after the clear", n));
+    if (dut.lq_valid || dut.sq_valid || dut.cq_valid || dut.tiler_busy)
+      fail("queue or tiler busy after the clear");
+    if (kreq_q.size() != 0) fail("kernel requests left after the drop");
+
+    // Rerun the failing descriptor and check it task by task
+    foreach (exp_task_q[k]) exp_task_q[k].delete();
+    exp_step_q.delete();
+    foreach (store_hits[key]) if (key.substr(0, 1) == "1/") store_hits.delete(key);
+    foreach (tile_hits[key]) if (key.substr(0, 1) == "1/") tile_hits.delete(key);
+    last_stores.delete(1);
+    in_loads[1] = 0;
+    in_blocks[1] = 0;
+    model_on = 1;
+    model_layer(1);
+    send(1, desc_tab[1]);
+    t0 = cycle;
+    while (!(done_order.size() != 0 && done_order[done_order.size()-1] == 1)) @(posedge clk);
+    repeat (200) @(posedge clk);
+    check_layer(1);
+    if (done_order.size() != 2) fail($sformatf("completions %p", done_order));
+    if (!idle) fail("not idle after the rerun");
+    model_drained();
   endtask
 
   // A narrow deep F(2x2) layer with and without room for its input: loads compared.
@@ -1570,6 +1804,7 @@ module pnp_seq_tb;
     sh.stream = 1;
     l.push_back(sh);
     sh.in_room = 1;
+    sh.keep = 1;
     l.push_back(sh);
     base = done_count;
     run_layers(l);
@@ -2004,8 +2239,12 @@ module pnp_seq_tb;
       sh.res = ($urandom % 4 == 0);
       sh.stream = ($urandom % 3 == 0);
       sh.in_room = sh.stream && ($urandom % 2 == 0);
+      sh.keep = ($urandom % 2 == 0);
       sh.blocks = 1 + $urandom % 4;
       g = geo_of(sh);
+
+      // KEEP in a streaming layer needs room for IB planes
+      if (sh.keep && runs_stream(sh)) sh.in_room = 1;
       sh.pool = (g.out_w >= 2 && g.out_h >= 2 && $urandom % 3 == 0) ? 1 + $urandom % 2 : 0;
       sh.band_rows = 1 + $urandom % 4;
       if (sh.pool != 0 && g.direct && sh.band_rows % 2 == 1) sh.band_rows++;
@@ -2025,9 +2264,9 @@ module pnp_seq_tb;
       shape_t sh;
       sh = random_shape();
       $display(
-          "random layer %0d: mode %0d fp16 %0d stride %0d pad %0d pool %0d res %0d stream %0d, %0dx%0d, %0d to %0d, band %0d, blocks %0d, strip %0d",
-          n, sh.mode, sh.fp16, sh.s2 + 1, sh.pad, sh.pool, sh.res, sh.stream, sh.in_w, sh.in_h,
-          sh.in_c, sh.out_c, sh.band_rows, sh.blocks, sh.strip);
+          "random layer %0d: mode %0d fp16 %0d stride %0d pad %0d pool %0d res %0d stream %0d keep %0d, %0dx%0d, %0d to %0d, band %0d, blocks %0d, strip %0d",
+          n, sh.mode, sh.fp16, sh.s2 + 1, sh.pad, sh.pool, sh.res, sh.stream, sh.keep, sh.in_w,
+          sh.in_h, sh.in_c, sh.out_c, sh.band_rows, sh.blocks, sh.strip);
       l.push_back(sh);
     end
     run_layers(l);
@@ -2041,6 +2280,7 @@ module pnp_seq_tb;
     sh.fp16 = 1;
     sh.strip = 4;
     sh.in_room = keep_room;
+    sh.keep = keep_room;
     return sh;
   endfunction
 
@@ -2052,6 +2292,7 @@ module pnp_seq_tb;
     b = mk(MODE_DIRECT, 12, 5, 40, 16, 1, 0, 1, 2);
     b.stream = 1;
     b.in_room = keep_room;
+    b.keep = keep_room;
     e = mk(MODE_WINO2, 14, 14, 8, 16, 1, 0, 2, 2);
     if (fp_strip) begin
       b = fp_strip_shape();
@@ -2113,6 +2354,7 @@ module pnp_seq_tb;
     b = mk(MODE_DIRECT, 12, 5, 40, 16, 1, 0, 1, 2);
     b.stream = 1;
     b.in_room = keep_room;
+    b.keep = keep_room;
     c = mk(MODE_CONV1, 20, 7, 8, 40, 0, 0, 2, 2);
     e = mk(MODE_WINO2, 14, 14, 8, 16, 1, 0, 2, 2);
     if (fp_strip) begin
@@ -2223,6 +2465,9 @@ module pnp_seq_tb;
       "stream": test_stream();
       "keep": test_keep();
       "keep_edge": test_keep_edge();
+      "keep_clear": test_keep_clear();
+      "keep_ignored": test_keep_ignored();
+      "keep_error": test_keep_error();
       "keep_deep": test_keep_deep();
       "dw_stream": test_dw_stream();
       "invalid": test_invalid();
