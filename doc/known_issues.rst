@@ -91,7 +91,7 @@ Verification limits
    * - Item
      - Reason
    * - Layer-shaped proofs are bounded
-     - the scoreboard module's ownership and progress properties are proved unbounded by k-induction under free inputs (``seq_sb``). The older layer-shaped proofs, which start from two fixed INT8 layers and run 20 to 24 cycles, are kept and stay bounded.
+     - the scoreboard module's ownership and progress properties are proved unbounded by k-induction under free inputs (``seq_sb``). The older layer-shaped proofs, which start from three fixed INT8 layers and run 20 to 24 cycles, are kept and stay bounded.
    * - Waived mutants
      - M21 (reset value of the post-processing's context claim) survives every test and is waived as equivalent: the invariant that makes it so is proved by k-induction, but the outputs of the design and the mutant are compared only to depth 12 (``make mutant-proofs``). M35 changes a first value that every branch of the following case overwrites; a proof shows that both versions of the function return the same result for every input. The twelve rows drawn over the FP16 lines fell in the accumulator, the input transform and the FP library only.
    * - Mutant killed by an assertion

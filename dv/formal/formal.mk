@@ -15,11 +15,14 @@ FORMAL_JOBS ?=
 
 # Layer shapes that the sequencer proofs start from, and the event that ends each prefix
 FORMAL_SHAPE_wino := -G SHAPE_MODE=1 -G SHAPE_IN_C=16 -G SHAPE_OUT_C=8 -G SHAPE_RES=1 -G SHAPE_STREAM=0
-FORMAL_SHAPE_stream := -G SHAPE_MODE=0 -G SHAPE_IN_C=16 -G SHAPE_OUT_C=16 -G SHAPE_RES=0 -G SHAPE_STREAM=1
+FORMAL_SHAPE_stream := -G SHAPE_MODE=0 -G SHAPE_IN_C=16 -G SHAPE_OUT_C=16 -G SHAPE_RES=0 -G SHAPE_STREAM=1 \
+	-G SHAPE_KEEP=1
+FORMAL_SHAPE_chunk := -G SHAPE_MODE=0 -G SHAPE_IN_C=16 -G SHAPE_OUT_C=16 -G SHAPE_RES=0 -G SHAPE_STREAM=1 \
+	-G SHAPE_KEEP=0
 FORMAL_UNTIL_start := u_dut.tiler_start
 FORMAL_UNTIL_mid := u_dut.cq_pop
 FORMAL_UNTIL_late := job_done_valid
-FORMAL_PREFIXES := wino_start wino_mid wino_late stream_start
+FORMAL_PREFIXES := wino_start wino_mid wino_late stream_start chunk_start
 
 FORMAL_TASKS := cmd:ring2 cmd:ring4 cmd:cover4 cmd:progress2 cmd:progress4 \
 	seq_sb:own seq_sb:cover \
@@ -46,6 +49,7 @@ $(FORMAL_OUT)/prefix/%.stamp: formal-rtl
 	    --cut $(FORMAL_UNTIL_$(patsubst $*_%,%,$(p)))=$(CURDIR)/$(FORMAL_OUT)/prefix/$(p).yw)
 	touch $@
 
-formal: formal-rtl $(FORMAL_OUT)/prefix/wino.stamp $(FORMAL_OUT)/prefix/stream.stamp
+formal: formal-rtl $(FORMAL_OUT)/prefix/wino.stamp $(FORMAL_OUT)/prefix/stream.stamp \
+	$(FORMAL_OUT)/prefix/chunk.stamp
 	$(PYTHON) dv/formal/run_formal.py --out $(FORMAL_OUT) $(if $(FORMAL_JOBS),--jobs $(FORMAL_JOBS)) \
 	  $(foreach t,$(FORMAL_TASKS),$(FORMAL_OUT)/$(subst :,.sby:,$(t)))

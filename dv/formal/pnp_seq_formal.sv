@@ -22,7 +22,8 @@ module pnp_seq_formal
     parameter int unsigned SHAPE_BLOCKS = 1,
     parameter bit SHAPE_PAD = 1'b1,
     parameter bit SHAPE_RES = 1'b1,
-    parameter bit SHAPE_STREAM = 1'b0
+    parameter bit SHAPE_STREAM = 1'b0,
+    parameter bit SHAPE_KEEP = 1'b0
 ) (
     input logic  i_clk,
     input logic  i_rst_n,
@@ -475,7 +476,8 @@ module pnp_seq_formal
       .BLOCKS(SHAPE_BLOCKS),
       .PAD(SHAPE_PAD),
       .RES(SHAPE_RES),
-      .STREAM(SHAPE_STREAM)
+      .STREAM(SHAPE_STREAM),
+      .KEEP(SHAPE_KEEP)
   ) u_shape (
       .o_desc(shape_desc)
   );

@@ -12,7 +12,8 @@ module pnp_seq_shape
     parameter int unsigned BLOCKS = 1,
     parameter bit PAD = 1'b1,
     parameter bit RES = 1'b1,
-    parameter bit STREAM = 1'b0
+    parameter bit STREAM = 1'b0,
+    parameter bit KEEP = 1'b0
 ) (
     output desc_t o_desc
 );
@@ -22,6 +23,7 @@ module pnp_seq_shape
     o_desc.mode = MODE;
     o_desc.pad = PAD;
     o_desc.stream = STREAM;
+    o_desc.keep = KEEP;
     o_desc.in_w = DIM_W'(IN_W);
     o_desc.in_h = DIM_W'(IN_H);
     o_desc.in_c = DIM_W'(IN_C);

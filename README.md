@@ -57,7 +57,7 @@ Open items are in `doc/known_issues.rst`.
 | FP16 F(2x2) accuracy, largest error over the sum of absolute products, 1/3/8/64 input channels | under 2^-9 | 2^-11.05 worst (RTL runs), 2^-11.07 worst (model) | `make accuracy` |
 | FP16 F(4x4) accuracy, same measure | under 2^-7 | 2^-11.36 worst (RTL runs), 2^-11.05 worst (model) | `make accuracy` |
 | Mutants killed | 30, at most two waived | 39 of 41 rows killed, 2 waived as equivalent | `make mutants` |
-| Formal proofs of ordering and ownership | all pass | 14 of 14 tasks, the scoreboard unbounded | `make formal` |
+| Formal proofs of ordering and ownership | all pass | 15 of 15 tasks, the scoreboard unbounded | `make formal` |
 | 1x1 INT8 layer with 16 input channels, array busy | none | 41.2% | `measure_1x1_c16` in `make test` |
 | 56x56x64-to-64 FP16 cycles, array busy from first to last tile: F(2x2), F(4x4), direct | none | 222,093, 100.0%; 174,686, 98.3%; 537,587, 100.0% | `make perf` |
 | 7x7x2,048-to-512 INT8 F(2x2), array busy | none | 14.5% of 1,836,916 cycles | `make perf` |
