@@ -206,6 +206,8 @@ int model_joined;
 int model_shared;
 int model_inside;
 int model_row_limit;
+int model_limit_shared;
+int model_shared_last;
 
 function automatic void emit_burst(longint unsigned first_beat, longint unsigned last_beat);
   exp_ar_addr.push_back(first_beat * 32);
@@ -229,6 +231,10 @@ function automatic void burst_row(longint unsigned first_byte, longint unsigned 
   if (open && (first >> 4) == (prev_last >> 4) && first >= prev_last && first - prev_last <= 3 &&
       walk - start_row + 1 > 16)
     model_row_limit++;
+  if (open && first == prev_last && walk - start_row + 1 > 16) model_limit_shared++;
+  if (joins && first == prev_last && walk - start_row + 1 == 16) model_shared_last++;
+  // A row that cannot join starts its own burst at its first beat, even when
+  // that beat is the open burst's last, which is then read again
   if (!joins) begin
     if (open) emit_burst(start, prev_last);
     start = first;
@@ -315,12 +321,15 @@ task automatic check_bursts(string what, int first);
   end
   if (bad != 0) errors++;
   $display(
-      "check %s: %0d read bursts, %0d mismatches; %0d rows joined a burst, %0d in a shared beat, %0d inside it, %0d held back by the row limit",
-      what, seen, bad, model_joined, model_shared, model_inside, model_row_limit);
+      "check %s: %0d read bursts, %0d mismatches; %0d rows joined a burst, %0d in a shared beat, %0d inside it, %0d held back by the row limit, %0d of them at a shared beat, %0d joined at a shared beat as the 16th row",
+      what, seen, bad, model_joined, model_shared, model_inside, model_row_limit,
+      model_limit_shared, model_shared_last);
   model_joined = 0;
   model_shared = 0;
   model_inside = 0;
   model_row_limit = 0;
+  model_limit_shared = 0;
+  model_shared_last = 0;
   exp_ar_addr.delete();
   exp_ar_len.delete();
 endtask

@@ -850,6 +850,138 @@ task automatic run_short_bandwidth(int latency);
       latency, ar_addr_seen.size() - first, r_beats, cycles, 100.0 * bus, 100.0 * useful);
 endtask
 
+// Box of narrow rows placed at a byte offset inside a 512-byte block, so that
+// the 16-row limit of a burst falls where two rows share a beat
+task automatic make_limit_box(output dma_task_t t, input bit fp16, input int width,
+                              input int row_pitch, input int offset, input int img_h, input int y0,
+                              input int rows, input int planes, input int plane_pitch);
+  int row_words;
+  longint unsigned base;
+  t = '0;
+  t.kind = TASK_LOAD_ACT;
+  t.fp16 = fp16;
+  t.desc_idx = idx_t'(task_count);
+  t.slot = slot_e'(task_count % SLOTS);
+  task_count++;
+  t.img_w = 16'(width);
+  t.img_h = 16'(img_h);
+  t.x0 = '0;
+  t.y0 = 17'(y0);
+  t.cols = 16'(width);
+  t.rows = 16'(rows);
+  t.planes = 11'(planes);
+  t.ext_row_pitch = row_pitch;
+  t.ext_plane_pitch = plane_pitch;
+  base = next_mem() + 512 * $urandom_range(0, 6) + offset;
+  t.ext_addr = addr_t'(base);
+  fill_mem(base, planes * plane_pitch);
+  row_words = fp16 ? t.cols : (t.cols + 1) / 2;
+  t.sp.row_pitch = 16'(row_words + $urandom_range(0, 3));
+  t.sp.plane_pitch = 16'(t.rows * t.sp.row_pitch + $urandom_range(0, 5));
+  t.sp.base = next_spad(t.planes * t.sp.plane_pitch);
+  t.pad_value = 16'($urandom);
+endtask
+
+// Queue a box and fail the case if the model says it misses its corner
+task automatic issue_limit_box(string what, dma_task_t t, bit held_back, bit joined_last);
+  int held_before;
+  int joined_before;
+  held_before   = model_limit_shared;
+  joined_before = model_shared_last;
+  model_bursts(t);
+  if (held_back && model_limit_shared == held_before) begin
+    $display("ERROR %s: no row is held back by the row limit at a shared beat", what);
+    errors++;
+  end
+  if (joined_last && model_shared_last == joined_before) begin
+    $display("ERROR %s: no row joins at a shared beat as the 16th row", what);
+    errors++;
+  end
+  issue(t);
+endtask
+
+// Check the boxes queued since first, then start the next group
+task automatic check_limit_case(string what, ref int first);
+  wait_done(what);
+  model_check(what);
+  check_bursts(what, first);
+  model_clear();
+  first = ar_addr_seen.size();
+endtask
+
+// Shared beats at the 16-row limit of a burst. Each box is loaded alone and
+// then all of them back to back; data is checked against the model and the
+// read bursts against the burst rules.
+task automatic run_burst_limit(bit together);
+  dma_task_t t;
+  dma_task_t upper;
+  dma_task_t lower;
+  int first;
+  string what;
+  what = together ? "burst limit, back to back" : "burst limit";
+  model_clear();
+  first = ar_addr_seen.size();
+
+  // Stage INT8 rows of one pixel, four to a beat, the 17th row in the 16th row's beat
+  $display("%s: INT8, the 17th row starts in the 16th row's last beat", what);
+  make_limit_box(t, 1'b0, 1, 8, 8, 24, 0, 24, 1, 192);
+  issue_limit_box(what, t, 1'b1, 1'b0);
+  if (!together) check_limit_case(what, first);
+
+  // Stage the 16th row in the 15th row's beat, the 17th in a beat of its own
+  $display("%s: INT8, the 16th row joins at a shared beat", what);
+  make_limit_box(t, 1'b0, 1, 8, 0, 24, 0, 24, 1, 192);
+  issue_limit_box(what, t, 1'b0, 1'b1);
+  if (!together) check_limit_case(what, first);
+
+  // Stage three planes with a pad row above each, which the limit counts
+  $display("%s: INT8 planes, a pad row between the 16th and the 17th row", what);
+  make_limit_box(t, 1'b0, 1, 8, 0, 7, -1, 8, 3, 56);
+  issue_limit_box(what, t, 1'b1, 1'b0);
+  if (!together) check_limit_case(what, first);
+
+  // Stage FP16 rows of one pixel, two to a beat
+  $display("%s: FP16, the 17th row starts in the 16th row's last beat", what);
+  make_limit_box(t, 1'b1, 1, 16, 16, 20, 0, 20, 1, 320);
+  issue_limit_box(what, t, 1'b1, 1'b0);
+  if (!together) check_limit_case(what, first);
+
+  // Stage the shared beat at the end of its block: the 17th row reads it again
+  // in a burst of one beat, then goes on in the next block
+  $display("%s: INT8, the shared beat at the limit ends its block", what);
+  make_limit_box(t, 1'b0, 3, 24, 112, 20, 0, 20, 1, 480);
+  issue_limit_box(what, t, 1'b1, 1'b0);
+  if (!together) check_limit_case(what, first);
+
+  // Stage the 16th row joining at a shared beat that ends its block
+  $display("%s: INT8, the 16th row joins at a shared beat that ends its block", what);
+  make_limit_box(t, 1'b0, 3, 24, 136, 20, 0, 20, 1, 480);
+  issue_limit_box(what, t, 1'b0, 1'b1);
+  if (!together) check_limit_case(what, first);
+
+  // Split one tensor into two tasks whose boundary rows share a beat, which
+  // each task reads in its own burst
+  $display("%s: INT8, two tasks share a beat at their boundary", what);
+  make_limit_box(upper, 1'b0, 1, 8, 8, 24, 0, 10, 1, 192);
+  lower = upper;
+  lower.desc_idx = idx_t'(task_count);
+  lower.slot = slot_e'(task_count % SLOTS);
+  task_count++;
+  lower.y0 = 17'sd10;
+  lower.rows = 16'd14;
+  lower.sp.plane_pitch = 16'(lower.rows * lower.sp.row_pitch);
+  lower.sp.base = next_spad(lower.sp.plane_pitch);
+  if (((upper.ext_addr + 9 * 8 + 7) >> 5) != ((upper.ext_addr + 10 * 8) >> 5)) begin
+    $display("ERROR %s: the boundary rows of the two tasks do not share a beat", what);
+    errors++;
+  end
+  issue_limit_box(what, upper, 1'b0, 1'b0);
+  issue_limit_box(what, lower, 1'b0, 1'b0);
+  wait_done(what);
+  model_check(what);
+  check_bursts(what, first);
+endtask
+
 // Test sequence
 initial begin
   int batches;
@@ -983,6 +1115,12 @@ initial begin
       run_short_error("error on a joined row", 1'b0, 1'b1);
       run_short_error("decode error on a gap beat", 1'b1, 1'b1);
       run_short("after short-row errors", 4);
+    end
+    "burst_limit": begin
+      memory_setup(30, 4, 20, 1'b1, 1'b1);
+      run_burst_limit(1'b0);
+      run_burst_limit(1'b1);
+      run_short("after the burst limit", 4);
     end
     "drop_at_issue": begin
       memory_setup(30, 30, 20, 1'b1, 1'b1);
