@@ -226,7 +226,9 @@ every beat its rows expect.
 Completed bursts retire in issue order, one beat a cycle, through one byte
 realigner. It rebuilds each row's scratchpad address and beat range from the
 task, drops the gap beats in front of a joining row (one cycle for up to two
-beats) and takes a shared first beat from the row before. A held beat per
+beats) and takes a shared first beat from the row before when both rows are
+in one burst. A row that starts a burst of its own reads its first beat
+there, even when the row before ended in the same beat. A held beat per
 source lets the first chunk of a row take two beats, so rows follow each
 other without an idle cycle, and the realigner writes one chunk of two
 scratchpad words a cycle, with pad pixels for columns and rows outside the

@@ -588,9 +588,17 @@ Activation tensors use the 8-channel blocked layout
 one pixel: 8 bytes in INT8, 16 bytes in FP16 (little-endian halves). Pixel
 (x, y) of channel block cb is at
 ``ADDR + cb*PLANE_PITCH + y*ROW_PITCH + x*pixel_bytes``. The base and the
-pitches may have any byte alignment. The block reads only the pixel blocks of
-the tensor, and writes exactly the pixel blocks of the output tensor, once
-each.
+pitches may have any byte alignment. The block writes exactly the pixel
+blocks of the output tensor, once each.
+
+Reads are coarser than writes. A load task reads whole 32-byte beats, and it
+may read any beat from the one that holds the lowest byte the task needs to
+the one that holds the highest. Such a span takes in the bytes beside a row
+within its first and last beats and the gaps between rows that share a
+burst (see Load bursts). The memory in that span must have no read side
+effects and must answer OKAY. An SLVERR or DECERR on any beat that a task
+reads, whether or not its bytes are used, is reported against the task's
+descriptor with the burst's AxADDR, like any other read error (see Errors).
 
 When a channel count is not a multiple of eight, the last block has unused
 lanes. Input lanes at or beyond IN_C are ignored: their bytes in memory may
@@ -1081,7 +1089,7 @@ AXI4 master
    * - Write responses
      - in any order; BREADY is high outside reset
    * - Reads of extra bytes
-     - a read covers whole aligned beats, so it may read bytes next to the tensor inside the same 32-byte beat, and the gap between two rows of a box that share a burst (see Load bursts)
+     - a load reads whole aligned beats, within the span of its task given under Activations
    * - Responses
      - OKAY and EXOKAY succeed; SLVERR and DECERR are errors. Every beat of an erroring read burst is still accepted
    * - Ordering
@@ -1097,24 +1105,59 @@ lies inside one aligned 512-byte block of 16 beats, so it never crosses a
 per block. Rows without bytes to read (pad rows above or below the image,
 rows of a box wholly left or right of it) cost no read.
 
-Rows that lie close in memory share a burst. Let P be a row with bytes to
-read and R the next such row of the same load task in walk order (planes
-outermost, then rows). R is read in the burst that holds the last beat of P
-when all of these hold:
+Each load that Loop orders names is one load task, and a layer cut into
+column strips issues its loads for each strip. An input or residual task's
+box is walked planes outermost, then rows from top to bottom, over the
+strip's input columns (output columns for the residual band, see Column
+strips).
 
-- the task reads memory, not the scratchpad (SRC_SPAD clear);
+.. list-table:: Load tasks
+   :header-rows: 1
+
+   * - Load
+     - Planes
+     - Rows
+   * - input band (resident order, and a streaming layer that keeps its input)
+     - every input block; in a depthwise layer the weight group's blocks
+     - the band's input rows
+   * - input rows of a chunk (streaming order without a kept input)
+     - the chunk's input blocks
+     - the batch's input rows
+   * - residual band
+     - the weight group's output blocks (resident order), every output block (streaming order)
+     - the band's output rows
+   * - weights
+     - one linear range: the weight group's pairs (resident order), or the pairs of one output block with the chunk's input blocks (streaming order)
+     - none
+   * - parameter records
+     - one linear range: the weight group's records (resident order), or one output block's (streaming order)
+     - none
+
+Rows that lie close in memory share a burst. Let P be a row with bytes to
+read and R the next such row of the same load task in walk order. R joins
+the burst that holds the last beat of P when all of these hold:
+
+- the task reads memory, as residual, weight and parameter loads always do,
+  and input loads do with SRC_SPAD clear;
 - R's first beat is P's last beat, or lies in the same 512-byte block one,
   two or three beats after it, so that at most two whole beats (64 bytes)
   that neither row needs lie between them;
 - the burst then serves at most 16 consecutive rows of the walk, counted
   from the row of its first beat to R, rows without bytes included.
 
-Otherwise R starts a new burst at its first beat. The beats between P and R
-are read and their bytes dropped. A beat that both rows need is read once, in
-P's burst. When that beat ends its block, the rest of R starts a new burst at
-the next block, and this burst counts its rows from R. A merged burst
-therefore reads nothing outside the bytes from the first to the last byte
-that its task reads.
+When R joins, the beats between P and R are read and their bytes dropped,
+and a first beat of R that is also P's last beat is read once. If R goes on
+past the end of the block, the rest of R starts a new burst at the next
+block, and that burst counts its rows from R.
+
+When R does not join, it starts a new burst at its own first beat, and that
+burst counts its rows from R. Within one task a first beat of R that is also
+P's last beat is kept out only by the 16-row limit, and it is then read
+twice, as the last beat of P's burst and the first of R's. Rows of two tasks
+never share a burst, so a beat that both tasks need is read by each. For
+example, INT8 rows of one pixel at a row pitch of 8 bytes, starting 8 bytes
+into a block, put rows 0 to 15 in one burst of beats 0 to 4, and row 16,
+which lies in beat 4, starts a burst at beat 4.
 
 The gap limit of two beats covers the padding of 7-pixel and 14-pixel rows
 (56 and 112 bytes in INT8, 112 and 224 bytes in FP16) to a row pitch that is
@@ -1122,12 +1165,8 @@ a multiple of 64 or 128 bytes. Reading such a gap costs the bus two beats,
 where a burst of its own would hold one of the 16 read slots for the whole
 read latency. Rows of a dense tensor have no gap, so a box of the full image
 width is read in whole 16-beat blocks wherever a block spans at most 16 rows
-of the walk.
-
-The gap bytes belong to the request. An SLVERR or DECERR on any beat of a
-burst, gap beats included, is reported against the descriptor of the burst's
-task with the burst's AxADDR, like any other read error, and every
-beat of the burst is still accepted.
+of the walk. Every beat of a burst lies in the span of its task, so the rule
+for that memory and its errors under Activations covers gap beats as well.
 
 Interrupts
 ----------

@@ -110,3 +110,5 @@ Verification limits
      - the testbench has no memory dump, so the RTL figure of ``make accuracy`` reads the output bytes of top-level runs that passed the bit-exact check against the model. A run that fails gives no figure and fails the target.
    * - Cases the script cannot target
      - the same-cycle APB and hardware updates, abort in the completion cycle and PROD_IDX written during an abort are checked in the command processor's unit bench only; no top-level script can time them.
+   * - Load tasks at the top level
+     - the load tasks and burst rules of the specification (Load bursts) are checked burst by burst only in the DMA unit bench (``dma_short``, ``dma_burst_limit``). The sequencer bench checks the planes of input band loads and that a chunk's input load holds at most BLOCKS planes, but not the planes of residual loads, and no top-level case compares the AXI read bursts with the list of load tasks. The top-level testbench checks data and counts read traffic.
