@@ -2,8 +2,9 @@ Design review findings
 ======================
 
 The plan was reviewed twice before design work by reviewers who had only the
-requirements and the plan, each working concrete cases through it, and the
-FP16 plan once more after the INT8 datapath was built. The tables keep every
+requirements and the plan, each working concrete cases through it. The FP16
+plan was reviewed once more after the INT8 datapath was built, and the
+deep-layer change once after it was built. The tables keep every
 finding that held: the failing case, its severity, the fix now in the design
 or the reason for none, and the test or run that covers it. A test that is not
 written yet is marked so and listed in the known issues.
@@ -149,3 +150,66 @@ The reviewer also found these to hold:
 - The fused dot product fits four stages at 400 MHz if the multiplier's second
   stage recombines the cell products and takes the exponent maximum.
 - An F(4x4) weight set takes about 36 cycles, within one 64-cycle pass.
+
+Review of the deep-layer change
+-------------------------------
+
+The deep-layer change lets rows of a load box share one AXI read burst and
+lets a streaming layer keep its input band for every output block. It was
+reviewed against the requirements and the interface specification alone, by
+working concrete cases through the changed loop order and the DMA's burst
+rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 10 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 22
+     - a row R whose first beat is the last beat of the row P before it, with P the 16th row of its burst: the specification said both that the shared beat is read once, in P's burst, and that R, kept out by the 16-row limit, starts a new burst at its first beat
+     - specification contradiction
+     - the shared beat is read once only when R joins P's burst. Otherwise R's burst starts at R's first beat and counts its rows from R, so the shared beat is read twice. The RTL already did this, so only the specification changed
+     - ``dma_burst_limit``: the limit at a shared beat in INT8 and FP16, across a pad row between planes, at the end of a block and at a task boundary, against the bench's data model and its expected AR addresses and lengths
+   * - 23
+     - the specification did not say whether one load task covers one plane or every plane, nor how residual loads and the input rows of chunks are grouped, so the bursts shared across planes could not be predicted
+     - specification gap
+     - the specification lists the load tasks of both loop orders with their planes and rows, walked planes outermost, and states that rows of two tasks never share a burst
+     - ``dma_burst_limit`` (two tasks whose boundary rows share a beat); the sequencer bench's checks of input band and chunk planes. No top-level case compares the read bursts with the list (see the known issues)
+   * - 24
+     - a residual load of a layer with SRC_SPAD set: the first condition of burst sharing read "the task reads memory (SRC_SPAD clear)", although residual, weight and parameter loads read memory whatever SRC_SPAD says
+     - specification error
+     - the condition names the loads that read memory: residual, weight and parameter loads always, and input loads with SRC_SPAD clear. The RTL applies SRC_SPAD to input loads only
+     - ``stream_chain_spad`` and its F(2x2) twin (a residual from memory beside an input from the scratchpad, against the model)
+   * - 25
+     - the Activations section still said that the block reads only the pixel blocks of the tensor, while shared bursts read the gaps between rows
+     - specification error
+     - a load task may read every whole beat from the lowest to the highest byte it needs; that memory must have no read side effects and answer OKAY, and an error on a gap beat is reported against the task's descriptor. The rule is stated once, under Activations
+     - ``dma_short_err`` (SLVERR and DECERR on a gap beat and on a joined row, reported against the descriptor with the shared burst's address)
+   * - 26
+     - a streaming layer that kept its input widened its scratchpad footprint past min(BLOCKS, IB) planes on its own, over a resident tensor that software had placed beside it
+     - data corruption
+     - the descriptor's KEEP bit (word 0 bit 7) makes the kept input opt-in, and with KEEP the descriptor checks size IN0 and IN1 for IB planes
+     - sequencer unit cases for KEEP and top-level kept-input cases
+   * - 27
+     - with a kept input, an error in the middle of a band could leave the kept input's ownership or queued tasks behind, so that the engine could hang after ERR_CLEAR. The halt state was not specified
+     - possible hang
+     - the specification states the halt state: queues cleared, partial sums discarded, and ERR_CLEAR reruns the failing descriptor from its first task
+     - a sequencer unit case and a top-level case with an error on a later chunk's weight load under KEEP, then ERR_CLEAR
+   * - 28
+     - a layer of one band still needs IN1 sized for IB planes with KEEP, although it never loads IN1
+     - target miss
+     - none. It is listed in the known issues (KEEP sizes both IN regions)
+     - none
+   * - 29
+     - a layer with SRC_SPAD set and FENCE clear: its outcome was not stated
+     - specification gap
+     - the specification states the outcome, and that software must set FENCE on a layer that reads a resident tensor
+     - a top-level case that reads a resident tensor without FENCE
+
+The review also worked through the balancing of chunks, the ownership of
+regions across output blocks, the wait budgets and the burst geometry, and
+found them sound.
