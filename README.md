@@ -52,7 +52,7 @@ Open items are in `doc/known_issues.rst`.
 |---|---|---|---|
 | MAC array busy from first to last tile, 56x56x64-to-64 INT8 F(2x2), 150-cycle read latency, ready low on 20% of cycles | at least 85% | 99.75% (50,176 of 50,303 cycles) | `make perf` |
 | F(2x2) cycles over direct cycles on that layer | at most 0.5 | 0.420 (57,269 against 136,231) | `make perf` |
-| DMA read bandwidth, long box, 200-cycle read latency | at least 90% | 96.5% | `make dma-bw` |
+| DMA read bandwidth, long box, 200-cycle read latency | at least 90% | 99.4% (32,768 beats in 32,968 cycles) | `make dma-bw` |
 | RTL line and branch coverage | at least 90% | 99.9% lines, 99.2% branches, 93 of 93 cover points | `make coverage` |
 | FP16 F(2x2) accuracy, largest error over the sum of absolute products, 1/3/8/64 input channels | under 2^-9 | 2^-11.05 worst (RTL runs), 2^-11.07 worst (model) | `make accuracy` |
 | FP16 F(4x4) accuracy, same measure | under 2^-7 | 2^-11.36 worst (RTL runs), 2^-11.05 worst (model) | `make accuracy` |
