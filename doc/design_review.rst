@@ -193,12 +193,12 @@ rules.
      - a streaming layer that kept its input widened its scratchpad footprint past min(BLOCKS, IB) planes on its own, over a resident tensor that software had placed beside it
      - data corruption
      - the descriptor's KEEP bit (word 0 bit 7) makes the kept input opt-in, and with KEEP the descriptor checks size IN0 and IN1 for IB planes
-     - sequencer unit cases for KEEP and top-level kept-input cases
+     - ``seq_keep_clear``, ``seq_keep_ignored``, ``seq_keep_edge``; top-level ``stream_keep_clear_resident`` (a resident tensor just past the KEEP-clear extent survives), ``stream_keep_clear_fits``, ``keep_ignored``, ``invalid_keep_region_fit``, ``invalid_keep_overlap``, ``invalid_keep_pitch`` and the F(2x2) twins
    * - 27
      - with a kept input, an error in the middle of a band could leave the kept input's ownership or queued tasks behind, so that the engine could hang after ERR_CLEAR. The halt state was not specified
      - possible hang
      - the specification states the halt state: queues cleared, partial sums discarded, and ERR_CLEAR reruns the failing descriptor from its first task
-     - a sequencer unit case and a top-level case with an error on a later chunk's weight load under KEEP, then ERR_CLEAR
+     - ``seq_keep_error``, ``seq_keep_error_fp`` (every slot free and the queues empty after the clear); top-level ``stream_keep_err_chunk_weights`` and its F(2x2) twin (the rerun is bit exact)
    * - 28
      - a layer of one band still needs IN1 sized for IB planes with KEEP, although it never loads IN1
      - target miss
@@ -207,8 +207,8 @@ rules.
    * - 29
      - a layer with SRC_SPAD set and FENCE clear: its outcome was not stated
      - specification gap
-     - the specification states the outcome, and that software must set FENCE on a layer that reads a resident tensor
-     - a top-level case that reads a resident tensor without FENCE
+     - the specification states the outcome: the region wait holds the reader's first task until the writer has stored the tensor, so FENCE is needed only for memory
+     - ``stream_keep_chain_spad_nofence`` and its F(2x2) twin
 
 The review also worked through the balancing of chunks, the ownership of
 regions across output blocks, the wait budgets and the burst geometry, and

@@ -295,7 +295,9 @@ Fence and events
 
 A descriptor with FENCE set starts no task until every older descriptor has
 completed, write responses included. You must set FENCE when a layer reads
-data that an earlier layer writes, in memory or in the scratchpad.
+memory that an earlier layer writes. A layer that reads a resident tensor
+needs no FENCE, because the region wait (see Where requests meet) already
+holds its first task until the writer has stored the tensor.
 
 Event flags synchronise layers with software or with each other. A
 descriptor whose EVENT_WAIT mask is not zero starts no task until all flags
@@ -715,7 +717,7 @@ instead of memory, in the memory layout, at the byte address OUT_ADDR[19:0]
 with the OUT pitches. It writes whole words, so with an odd INT8 output width
 the last word of each row also holds a zero pixel block. A later layer with
 SRC_SPAD set reads such a tensor as its input, with the same padding as from
-memory. The later layer must set FENCE. A resident tensor must not overlap
+memory. The later layer needs no FENCE (see Fence and events). A resident tensor must not overlap
 any region of a layer that runs while it is in use.
 
 Layer execution
@@ -1256,7 +1258,7 @@ Where requests meet
    * - A layer that reads memory an older layer writes
      - defined only with FENCE set on the reader
    * - A layer that reads a resident tensor that an older layer writes, without FENCE
-     - defined by the region wait: the reader's first task waits until the writer has completed
+     - defined by the region wait: the reader's first task waits until no task of the writer that stores into the tensor is queued or running, so it reads the tensor as written
    * - Two units on one scratchpad bank in one cycle
      - one is granted; the order is free and costs cycles, never data
    * - PROD_IDX written during an abort

@@ -52,7 +52,7 @@ Weaknesses
    * - Resident order on narrow deep layers
      - the 7x7x512-to-512 F(2x2) layer fits the resident order in 22 weight groups of 3 output blocks, and each group loads the input band again. It reads 1.32 times its least bytes and keeps the array busy in 48.7% of cycles, against 1.00 times and 58.2% in the streaming order with a kept input (``make perf-deep``). Software that picks the resident order whenever it fits loses on such layers.
    * - Fenced layer boundary
-     - two 14x14x256-to-256 F(2x2) layers chained through the scratchpad leave the array idle for 8,093 cycles between the last step of the first layer and the first step of the second (``make perf-deep``). The second layer must set FENCE, so none of its tasks starts before the first layer has stored its last band, and its first weight group of 7 output blocks (129,024 bytes) alone takes about 5,000 cycles to read at 80% read ready.
+     - two 14x14x256-to-256 F(2x2) layers chained through the scratchpad leave the array idle for 8,093 cycles between the last step of the first layer and the first step of the second (``make perf-deep``). The second layer sets FENCE (the region wait would hold it the same way), so none of its tasks starts before the first layer has stored its last band, and its first weight group of 7 output blocks (129,024 bytes) alone takes about 5,000 cycles to read at 80% read ready.
 
 Synthesis and layout
 --------------------
