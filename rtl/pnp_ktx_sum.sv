@@ -34,7 +34,6 @@ module pnp_ktx_sum
 
   part_t [LANES-1:0][1:0] part;
   logic a_valid_r;
-  logic a_sum_clear_r;
   logic a_sum_last_r;
   logic a_buffer_r;
   part_t [LANES-1:0][1:0] a_part_r;
@@ -75,7 +74,6 @@ module pnp_ktx_sum
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       a_part_r <= part;
-      a_sum_clear_r <= i_sum_clear;
       a_sum_last_r <= i_sum_last;
       a_buffer_r <= i_buffer;
     end
@@ -86,12 +84,17 @@ module pnp_ktx_sum
     for (int o = 0; o < LANES; o++) begin
       pass_sum_t pass_sum;
       pass_sum = pass_sum_t'(a_part_r[o][0]) + pass_sum_t'(a_part_r[o][1]);
-      total[o] = (a_sum_clear_r ? wsum_t'(0) : acc_r[o]) + wsum_t'(pass_sum);
+      total[o] = acc_r[o] + wsum_t'(pass_sum);
     end
   end
 
+  // Clear the running sums as the first pass of a sum enters stage A, which keeps the
+  // clear's wide fan-out off the adders. A sum cut short by a clear is dropped, as
+  // before.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
+      acc_r <= '0;
+    end else if (i_valid && i_sum_clear) begin
       acc_r <= '0;
     end else if (a_valid_r && !a_sum_last_r) begin
       acc_r <= total;
