@@ -141,6 +141,10 @@ module pnp_cmd
   logic [IRQS-1:0] irq_enable_r;
   logic [IRQS-1:0] irq_set;
   logic [IRQS-1:0] irq_w1c;
+  logic [IRQS-1:0] irq_status_nxt;
+  logic [IRQS-1:0] irq_enable_nxt;
+  logic irq_done_r;
+  logic irq_error_r;
   logic [EVENTS-1:0] event_r;
   logic [EVENTS-1:0] event_sw_set;
   logic [EVENTS-1:0] event_sw_clr;
@@ -170,6 +174,9 @@ module pnp_cmd
 
   // Ring progress
   idx_t cons_idx_r;
+  // Copy of the consumer index for the port alone, kept apart in synthesis, so that
+  // the sequencer's input is not loaded by the index's own readers
+  (* dont_touch = "true" *) idx_t cons_idx_out_r;
   idx_t fetch_idx_r;
   buf_state_e buf_state_r;
   idx_t buf_idx_r;
@@ -330,9 +337,7 @@ module pnp_cmd
           ring_mask_r <= ~(idx_t'('1) << i_apb_pwdata[RING_LOG_W-1:0]);
         end
       end
-      if (wr_irq_enable) begin
-        irq_enable_r <= i_apb_pwdata[IRQS-1:0];
-      end
+      irq_enable_r <= irq_enable_nxt;
     end
   end
 
@@ -484,10 +489,13 @@ module pnp_cmd
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cons_idx_r <= '0;
+      cons_idx_out_r <= '0;
     end else if (abort_end) begin
       cons_idx_r <= prod_idx_nxt;
+      cons_idx_out_r <= prod_idx_nxt;
     end else if (done_ok) begin
       cons_idx_r <= (cons_idx_r + 1'b1) & ring_mask_r;
+      cons_idx_out_r <= (cons_idx_r + 1'b1) & ring_mask_r;
     end
   end
 
@@ -510,17 +518,32 @@ module pnp_cmd
   assign irq_set[IRQ_ABORT_DONE] = abort_end;
   assign irq_w1c = wr_irq_status ? i_apb_pwdata[IRQS-1:0] : '0;
 
+  assign irq_status_nxt = (irq_status_r & ~irq_w1c) | irq_set;
+  assign irq_enable_nxt = wr_irq_enable ? i_apb_pwdata[IRQS-1:0] : irq_enable_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       irq_status_r <= '0;
     end else begin
-      irq_status_r <= (irq_status_r & ~irq_w1c) | irq_set;
+      irq_status_r <= irq_status_nxt;
     end
   end
 
-  assign o_irq_done = (irq_status_r[IRQ_DONE] && irq_enable_r[IRQ_DONE])
-      || (irq_status_r[IRQ_ABORT_DONE] && irq_enable_r[IRQ_ABORT_DONE]);
-  assign o_irq_error = irq_status_r[IRQ_ERROR] && irq_enable_r[IRQ_ERROR];
+  // Register the interrupt lines from the next status and enable, so that each
+  // equals its function of IRQ_STATUS and IRQ_ENABLE in every cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_done_r  <= 1'b0;
+      irq_error_r <= 1'b0;
+    end else begin
+      irq_done_r <= (irq_status_nxt[IRQ_DONE] && irq_enable_nxt[IRQ_DONE])
+          || (irq_status_nxt[IRQ_ABORT_DONE] && irq_enable_nxt[IRQ_ABORT_DONE]);
+      irq_error_r <= irq_status_nxt[IRQ_ERROR] && irq_enable_nxt[IRQ_ERROR];
+    end
+  end
+
+  assign o_irq_done  = irq_done_r;
+  assign o_irq_error = irq_error_r;
 
   // Errors
 
@@ -632,7 +655,7 @@ module pnp_cmd
   assign o_abort = aborting_r;
   assign o_drop_valid = err_active_r;
   assign o_drop_idx = err_index_r;
-  assign o_cons_idx = cons_idx_r;
+  assign o_cons_idx = cons_idx_out_r;
   assign o_ring_mask = ring_mask_r;
   assign o_clear = clear_r;
 
@@ -740,9 +763,11 @@ module pnp_cmd
     end
   end
 
-  // The top level holds PREADY low in the first reset cycle
+  // The top level holds PREADY low in the first reset cycle. The error flag is set
+  // only in the cycle after a setup phase, which is the access phase because no
+  // access waits, so it drives PSLVERR straight from its register.
   assign o_apb_pready  = apb_ready_r;
-  assign o_apb_pslverr = apb_access && apb_slverr_r;
+  assign o_apb_pslverr = apb_slverr_r;
   assign o_apb_prdata  = apb_prdata_r;
 
   // Assertions
