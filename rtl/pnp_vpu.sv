@@ -309,7 +309,7 @@ module pnp_vpu
       res_shift_r[p][1] <= res_shift_r[p][0];
       shift_r[p][0] <= ctx_shift[pctx[5]];
       shift_r[p][1] <= shift_r[p][0];
-      res_en_r[p] <= stage_job[7].post.res_en;
+      res_en_r[p] <= stage_job[6].post.res_en;
       leaky_mult_r[p] <= stage_job[9].post.leaky_mult;
       leaky_shift_r[p][0] <= stage_job[11].post.leaky_shift;
       leaky_shift_r[p][1] <= leaky_shift_r[p][0];

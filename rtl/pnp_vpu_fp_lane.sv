@@ -23,9 +23,12 @@ module pnp_vpu_fp_lane
   logic [31:0] y_r;
   logic [31:0] bias_r;
   logic [31:0] res_r;
-  logic [31:0] res_scale_r;
   logic [31:0] scale_r;
-  logic [31:0] leaky_r;
+  // The residual scale and the leaky slope are the same in every lane. Each lane
+  // keeps its own copy, kept apart in synthesis, because one shared register would
+  // drive the multiplier inputs of all eight lanes.
+  (* dont_touch = "true" *) logic [31:0] res_scale_r;
+  (* dont_touch = "true" *) logic [31:0] leaky_r;
   logic [31:0] biased;
   logic [31:0] res_product;
   logic [31:0] res_product_r[FP_ADD_SPLIT_LAT];

@@ -59,7 +59,7 @@ module pnp_vpu_lane
   logic signed [24:0] res_hi_r;
   logic signed [40:0] res_prod_r;
   clamp_t res_q_r;
-  clamp_t res_r[5];
+  clamp_t res_r[4];
 
   // Residual add, activation and output
   logic signed [CLAMP_W:0] y_sum_r;
@@ -157,15 +157,14 @@ module pnp_vpu_lane
     q_r <= shift_clamp(65'(prod_r), i_shift_first);
     res_r[2] <= res_r[1];
     y_r <= sat32((CLAMP_W + 1)'(round_last(q_r, i_shift_last)));
-    res_r[3] <= res_r[2];
+    res_r[3] <= i_res_en ? res_r[2] : '0;
   end
 
   // Stages 9 and 10: residual add, then saturation. Without a residual the
   // term is zero, and a value already in the int32 range passes unchanged.
   always_ff @(posedge i_clk) begin
-    y_sum_r  <= (CLAMP_W + 1)'(y_r) + (i_res_en ? (CLAMP_W + 1)'(res_r[3]) : '0);
-    res_r[4] <= res_r[3];
-    y_res_r  <= sat32(y_sum_r);
+    y_sum_r <= (CLAMP_W + 1)'(y_r) + (CLAMP_W + 1)'(res_r[3]);
+    y_res_r <= sat32(y_sum_r);
   end
 
   // Stages 11 to 13: leaky slope product and its rounding shift
