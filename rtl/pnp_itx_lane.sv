@@ -114,6 +114,16 @@ module pnp_itx_lane
   logic s1_wino4_r;
   logic [1:0] s1_round_r;
 
+  // Mode and round for each choice of the next three stages. The copies are kept
+  // apart in synthesis, because one register would drive some eight hundred
+  // multiplexer selects across the lane.
+  (* dont_touch = "true" *) logic [N2-1:0][N2-1:0] col2_wino2_r;
+  (* dont_touch = "true" *) logic [SEL_ROWS-1:0][N4-1:0] col_wino4_r;
+  (* dont_touch = "true" *) logic [SEL_ROWS-1:0][N4-1:0][1:0] col_round_r;
+  (* dont_touch = "true" *) logic [SEL_ROWS-1:0][N2-1:0] row2_wino2_r;
+  (* dont_touch = "true" *) logic [GROUPS-1:0] place_wino4_r;
+  (* dont_touch = "true" *) logic [GROUPS-1:0][1:0] place_round_r;
+
   // Column pair stage
   fix_v_t [N4-1:0][N4-1:0] col4_in;
   terms_t [N4-1:0][N4-1:0] col4_in_terms;
@@ -138,7 +148,6 @@ module pnp_itx_lane
   terms_t [SEL_ROWS-1:0][N4-1:0] tt_nxt;
   fix_t_t [SEL_ROWS-1:0][N4-1:0] t_r;
   terms_t [SEL_ROWS-1:0][N4-1:0] tt_r;
-  logic s3_wino2_r;
   logic s3_wino4_r;
   logic [1:0] s3_round_r;
 
@@ -152,8 +161,6 @@ module pnp_itx_lane
   terms_t [SEL_ROWS-1:0][N4-1:0] row4_terms_r;
   fix_v_t [SEL_ROWS-1:0][N2-1:0] row2_r;
   terms_t [SEL_ROWS-1:0][N2-1:0] row2_terms_r;
-  logic s4_wino4_r;
-  logic [1:0] s4_round_r;
 
   // Row stage
   fix_v_t [SEL_ROWS-1:0][N4-1:0] row4;
@@ -178,9 +185,10 @@ module pnp_itx_lane
         xt_r[b][j] <= terms_of(i_pixels[b][j]);
       end
     end
-    s1_wino2_r <= i_wino2;
-    s1_wino4_r <= i_wino4;
-    s1_round_r <= i_round;
+    s1_wino2_r   <= i_wino2;
+    s1_wino4_r   <= i_wino4;
+    s1_round_r   <= i_round;
+    col2_wino2_r <= {(N2 * N2) {i_wino2}};
   end
 
   // Gather each column of the window, F(2x2) columns padded with zeros
@@ -213,7 +221,7 @@ module pnp_itx_lane
     end
     for (int i = 0; i < N2; i++) begin
       for (int c = 0; c < N2; c++) begin
-        if (s1_wino2_r) begin
+        if (col2_wino2_r[i][c]) begin
           col2_nxt[i][c] = fix_t_t'(row_sum(col2_in[c], BT2[i]));
           col2_terms_nxt[i][c] = row_terms(col2_in_terms[c], BT2[i]);
         end else begin
@@ -232,6 +240,8 @@ module pnp_itx_lane
     s2_wino2_r <= s1_wino2_r;
     s2_wino4_r <= s1_wino4_r;
     s2_round_r <= s1_round_r;
+    col_wino4_r <= {(SEL_ROWS * N4) {s1_wino4_r}};
+    col_round_r <= {(SEL_ROWS * N4) {s1_round_r}};
   end
 
   // Finish the rows of B^T d that the round uses, or pass the F(2x2) and direct words
@@ -243,13 +253,13 @@ module pnp_itx_lane
     end
     for (int s = 0; s < SEL_ROWS; s++) begin
       for (int c = 0; c < N4; c++) begin
-        if (s2_wino4_r) begin
+        if (col_wino4_r[s][c]) begin
           t_nxt[s][c]  = fix_t_t'(pair_row(col_pair[c], ROUND_ROWS[0][s]));
           tt_nxt[s][c] = col4_terms_r[ROUND_ROWS[0][s]][c];
-          if (s2_round_r == 2'd1) begin
+          if (col_round_r[s][c] == 2'd1) begin
             t_nxt[s][c]  = fix_t_t'(pair_row(col_pair[c], ROUND_ROWS[1][s]));
             tt_nxt[s][c] = col4_terms_r[ROUND_ROWS[1][s]][c];
-          end else if (s2_round_r == 2'd2) begin
+          end else if (col_round_r[s][c] == 2'd2) begin
             t_nxt[s][c]  = fix_t_t'(pair_row(col_pair[c], ROUND_ROWS[2][s]));
             tt_nxt[s][c] = col4_terms_r[ROUND_ROWS[2][s]][c];
           end
@@ -267,9 +277,9 @@ module pnp_itx_lane
   always_ff @(posedge i_clk) begin
     t_r <= t_nxt;
     tt_r <= tt_nxt;
-    s3_wino2_r <= s2_wino2_r;
     s3_wino4_r <= s2_wino4_r;
     s3_round_r <= s2_round_r;
+    row2_wino2_r <= {(SEL_ROWS * N2) {s2_wino2_r}};
   end
 
   // Take the partial sums of the F(4x4) rows of (B^T d) B, and the whole F(2x2) rows
@@ -284,7 +294,7 @@ module pnp_itx_lane
         row4_terms_nxt[s][j] = row_terms(tt_r[s], BT4[j]);
       end
       for (int j = 0; j < N2; j++) begin
-        if (s3_wino2_r) begin
+        if (row2_wino2_r[s][j]) begin
           row2_nxt[s][j] = row_sum(row_in[s], BT2[j]);
           row2_terms_nxt[s][j] = row_terms(tt_r[s], BT2[j]);
         end else begin
@@ -300,8 +310,8 @@ module pnp_itx_lane
     row4_terms_r <= row4_terms_nxt;
     row2_r <= row2_nxt;
     row2_terms_r <= row2_terms_nxt;
-    s4_wino4_r <= s3_wino4_r;
-    s4_round_r <= s3_round_r;
+    place_wino4_r <= {GROUPS{s3_wino4_r}};
+    place_round_r <= {GROUPS{s3_round_r}};
   end
 
   // Finish the F(4x4) rows and place each position of the round in its group. Groups
@@ -313,11 +323,11 @@ module pnp_itx_lane
       end
     end
     for (int p = 0; p < GROUPS; p++) begin
-      if (s4_wino4_r) begin
+      if (place_wino4_r[p]) begin
         v_nxt[p]  = '0;
         vt_nxt[p] = '{nan: 1'b0, pinf: 1'b0, ninf: 1'b0, zneg: 1'b0, zpos: 1'b1};
         for (int round = 0; round < 3; round++) begin
-          if (s4_round_r == 2'(round) && p + GROUPS * round < N4 * N4) begin
+          if (place_round_r[p] == 2'(round) && p + GROUPS * round < N4 * N4) begin
             v_nxt[p] = row4[(p+GROUPS*round)/N4-ROUND_ROWS[round][0]][(p+GROUPS*round)%N4];
             vt_nxt[p] = row4_terms_r[(p+GROUPS*round)/N4-ROUND_ROWS[round][0]][(p+GROUPS*round)%N4];
           end
