@@ -32,6 +32,14 @@ foreach macro $macros {
 }
 flow_source $platform/setRC.tcl
 
+# Aim every build at 94% of the period. gatesyn trades spare time for area and
+# leaves a path a little late where the last picoseconds cost much area, and its
+# timing of the whole design across the unit borders counts long wires in full:
+# that timing came out up to 150 ps harsher than the units' own estimates. The
+# margin is taken in synthesis only, and every slack is still reported against
+# the full period of the constraints.
+set_layout_estimate -figures {aim 0.94}
+
 # Leave out the cells that the platform bars
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
