@@ -751,6 +751,21 @@ def batches(desc):
     return found
 
 
+def weight_sets(desc):
+    """Weight sets of a layer, one per pass: each (output block, input block) pair of a batch takes one
+    pass, three in F(4x4) and nine in direct and depthwise 3x3. A pooled strip without a pooled column
+    is skipped."""
+    passes = {spec.MODE_DIRECT: 9, spec.MODE_DEPTHWISE: 9, spec.MODE_F4: 3}.get(desc.mode, 1)
+    pairs = desc.ob if desc.mode == spec.MODE_DEPTHWISE else desc.ob * desc.ib
+    count = 0
+    for strip, *_ in batches(desc):
+        first_col, _ = desc.strip_tile_columns(strip)
+        if desc.pooled and desc.final_w <= first_col * desc.tile[0] // 2:
+            continue
+        count += 1
+    return count * pairs * passes
+
+
 def layer_cycles(desc, rd_lat, wr_lat, stretch):
     """Serial cycles of one layer, with every load read alone and the streaming input once per output block.
 
@@ -988,6 +1003,11 @@ class Generator:
         if self.data.get("mac_steps"):
             driver.comment("tile steps of each layer, to cut the array's busy record at the layer boundaries")
             driver.emit("mac_steps " + " ".join(str(desc.tile_steps()) for _, desc, _ in self.case.layers))
+        if self.data.get("weight_sets"):
+            driver.comment("weight sets of each layer, one per pass, to cut the weight-set monitor's record")
+            driver.emit(
+                "wset_layers " + " ".join(str(weight_sets(desc) if desc.check() == 0 else 0) for _, desc, _ in self.case.layers)
+            )
 
     def describe(self, number, desc):
         mode = {v: k for k, v in spec.MODE_NAMES.items()}.get(desc.mode, str(desc.mode))

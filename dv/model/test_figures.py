@@ -66,3 +66,21 @@ def test_budget_covers_the_measured_layers():
         desc.out_row_pitch, desc.out_plane_pitch = 56 * 8, 56 * 56 * 8
         cycles = gen_case.layer_cycles(desc, 150, 20, 1.25)
         assert measured < 2 * cycles < 8 * measured
+
+
+def test_weight_sets_follow_the_batches():
+    # 56x56 F(4x4): 14 tile rows of 14 tiles, one whole row a batch of at most 16 tiles, 8x8 pairs, 3 rounds
+    f4 = layer(fmt=spec.FMT_FP16, mode=spec.MODE_F4, pad=1, in_w=56, in_h=56, in_c=64, out_c=64, band_rows=2)
+    assert gen_case.weight_sets(f4) == 14 * 64 * 3
+    # 64 wide F(4x4): rows of 16 tiles, so two bands of two rows give four batches of 2x4 pairs
+    wide = layer(fmt=spec.FMT_FP16, mode=spec.MODE_F4, pad=1, in_w=64, in_h=16, in_c=32, out_c=16, band_rows=2)
+    assert gen_case.weight_sets(wide) == 4 * 8 * 3
+    # Rows of 20 tiles are cut into segments of 16 and 4
+    long_rows = layer(fmt=spec.FMT_FP16, mode=spec.MODE_F4, pad=1, in_w=80, in_h=4, in_c=8, out_c=8)
+    assert gen_case.weight_sets(long_rows) == 2 * 3
+    # Direct 3x3 with 7 tiles a row: 9 rows fit a batch, 9 passes per pair
+    direct = layer(mode=spec.MODE_DIRECT, pad=1, in_w=112, in_h=20, in_c=16, out_c=8, band_rows=20)
+    assert gen_case.weight_sets(direct) == 3 * 2 * 9
+    # Depthwise passes go over the output blocks alone
+    depthwise = layer(mode=spec.MODE_DEPTHWISE, pad=1, in_w=16, in_h=4, in_c=24, out_c=24, band_rows=4)
+    assert gen_case.weight_sets(depthwise) == 1 * 3 * 9

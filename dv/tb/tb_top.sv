@@ -278,6 +278,24 @@ module tb_top;
   );
 `endif
 
+`ifndef PNP_NETLIST
+  // Bind the weight-set monitor to the requests, the full-set flag and the swaps
+  bind pnp_top pnp_wset_mon u_wset_mon (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (cmd_clear),
+      .i_kreq_valid(seq_kreq_valid),
+      .i_kreq_ready(ktx_kreq_ready),
+      .i_kreq      (seq_kreq),
+      .i_kset_full (ktx_kset_full),
+      .i_swapped   (mac_swapped),
+      .i_step_valid(seq_step_valid),
+      .i_step_ready(itx_step_ready),
+      .i_step      (seq_step),
+      .i_mac_busy  (mac_busy)
+  );
+`endif
+
   // Clock
   initial begin
     clk = 1'b0;
@@ -354,6 +372,7 @@ module tb_top;
     percent = (span == 0) ? 0.0 : 100.0 * real'(mac_busy_cycles) / real'(span);
     $display("MAC busy: %0d of %0d cycles from first to last tile (%0.2f%%)", mac_busy_cycles,
              span, percent);
+    $display("MAC idle: %0d cycles from first to last tile", span - mac_busy_cycles);
   endfunction
 
   // Report one failed check
@@ -794,6 +813,20 @@ module tb_top;
             if (!ok) fail_text(line_no, "bad number");
           end
         end
+        "wset_layers": begin
+          if (words.size() < 2) begin
+            fail_text(line_no, "wset_layers takes the weight sets of each layer");
+          end else begin
+            longint sets[$];
+            for (int i = 1; i < words.size(); i++) begin
+              sets.push_back(longint'(number(words[i], 10, ok)));
+            end
+            if (!ok) fail_text(line_no, "bad number");
+`ifndef PNP_NETLIST
+            if (ok) u_dut.u_wset_mon.set_layers(sets);
+`endif
+          end
+        end
         "mark_writes": u_mem.clear_write_counts();
         "check": check_memory(line_no);
         "end": script_ended = 1'b1;
@@ -841,6 +874,8 @@ module tb_top;
 `ifndef PNP_NETLIST
     report_mac_busy();
     report_mac_layers();
+    u_dut.u_wset_mon.report();
+    errors += u_dut.u_wset_mon.check_counts();
 `endif
     $display("AXI bursts seen: %0d reads, %0d writes", u_mem.bursts_seen(1'b0), u_mem.bursts_seen(
              1'b1));
