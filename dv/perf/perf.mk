@@ -11,6 +11,10 @@ PERF_RATIO_MAX := 0.5
 # Figures reported without a target: FP16 in three modes and the narrow deep INT8 layer
 PERF_REPORTED := measure_fp16_56x56_f2 measure_fp16_56x56_f4 measure_fp16_56x56_direct measure_int8_7x7_2048_f2
 
+# The FP16 F(4x4) case whose weight-set record is reported. Its 56-pixel rows give batches of
+# 14 tiles, so its passes are shorter than the 64 cycles of a 16-tile batch.
+PERF_WSET := measure_fp16_56x56_f4
+
 .PHONY: perf perf-targets perf-reported
 
 perf: perf-targets perf-reported
@@ -76,6 +80,11 @@ perf-reported:
 	  / register 0x058 reads / { count_lo[n] = substr($$NF, 2, length($$NF) - 2) } \
 	  / register 0x05c reads / { count_hi[n] = substr($$NF, 2, length($$NF) - 2) } \
 	  /^MAC busy: / { busy[n] = $$3; span[n] = $$5 } \
+	  /^Weight sets layer 0: / { \
+	    text = $$0; sub(/.*swap to full longest /, "", text); split(text, word, " "); wset_long[n] = word[1]; \
+	    text = $$0; sub(/.*later of swap and request to full longest /, "", text); split(text, word, " "); wset_start[n] = word[1]; \
+	    text = $$0; sub(/.*swap to swap shortest /, "", text); split(text, word, " "); wset_pass[n] = word[1]; \
+	  } \
 	  /^TEST PASSED/ { passed[n] = 1 } \
 	  END { \
 	    bad = 0; \
@@ -87,6 +96,16 @@ perf-reported:
 	      printf "%-28s %10d %10d %10d %10.2f%%\n", name[i], cycle_hi[i] * 4294967296 + cycle_lo[i], \
 	        count_hi[i] * 4294967296 + count_lo[i], span[i], 100 * busy[i] / span[i]; \
 	    } \
+	    for (i = 1; i <= n; i++) { \
+	      if (name[i] != "$(PERF_WSET)") continue; \
+	      wset_found = 1; \
+	      if (!(i in wset_long) || wset_long[i] !~ /^[0-9]+$$/ || wset_start[i] !~ /^[0-9]+$$/ || wset_pass[i] !~ /^[0-9]+$$/) { \
+	        print "perf: FAILED: $(PERF_WSET) printed no weight-set record"; bad = 1; continue \
+	      } \
+	      printf "FP16 F(4x4) weight sets: swap to full set longest %d cycles, from the later of swap and request %d cycles, against a pass of %d cycles from swap to swap (a 16-tile pass takes 64)\n", \
+	        wset_long[i], wset_start[i], wset_pass[i]; \
+	    } \
+	    if (!wset_found) { print "perf: FAILED: no log of $(PERF_WSET)"; bad = 1 } \
 	    if (n != $(words $(PERF_REPORTED))) { print "perf: FAILED: expected $(words $(PERF_REPORTED)) logs, read " n; bad = 1 } \
 	    if (bad) exit 1; \
 	    print "perf: figures reported, no targets" \

@@ -59,7 +59,9 @@ Open items are in `doc/known_issues.rst`.
 | Mutants killed | 30, at most two waived | 39 of 41 rows killed, 2 waived as equivalent | `make mutants` |
 | Formal proofs of ordering and ownership | all pass | 15 of 15 tasks, the scoreboard unbounded | `make formal` |
 | 1x1 INT8 layer with 16 input channels, array busy | none | 41.2% | `measure_1x1_c16` in `make test` |
-| 56x56x64-to-64 FP16 cycles, array busy from first to last tile: F(2x2), F(4x4), direct | none | 222,093, 100.0%; 174,686, 98.3%; 537,587, 100.0% | `make perf` |
+| 56x56x64-to-64 FP16 cycles, array busy from first to last tile: F(2x2), F(4x4), direct | none | 221,257, 100.0%; 174,127, 98.3%; 536,995, 100.0% | `make perf` |
+| FP16 F(4x4) on that layer, longest time from a swap to the next full weight set, against the pass from swap to swap | none | 32 cycles against 57 (14-tile batches) | `make perf` |
+| FP16 F(4x4) with late weight requests (64x16x32 to 16, 16-tile passes, 200-cycle reads), array busy and longest swap to full set | none | 42.3% (8,399 idle of 14,543 cycles), 501 cycles | `fp16_f4_late_wset` in `make test` |
 | 7x7x2,048-to-512 INT8 F(2x2), array busy | none | 14.5% of 1,836,916 cycles | `make perf` |
 
 Synthesis and layout results are in `doc/known_issues.rst`. The full-size
