@@ -26,7 +26,7 @@ Weaknesses
    * - 1x1 layers with few input channels
      - the 1x1 INT8 layer with 16 input channels keeps the array busy in 41.2% of cycles (``measure_1x1_c16``), below the 50 to 75% that the pass-versus-drain limit of design review finding 10 allows. No requirement sets a figure for it.
    * - Short passes
-     - the sequencer issues a swap step only after the kernel transform reports a full shadow set, and the set refills only after the swap reaches the array, so passes shorter than about 20 steps leave bubbles. F(2x2) and direct batches of 56 to 64 tiles are unaffected; 16-tile FP16 F(4x4) passes take 64 array cycles against about 33 for their weight set, so they are unaffected too (98.3% busy in ``measure_fp16_56x56_f4``).
+     - the sequencer issues a swap step only after the kernel transform reports a full shadow set, and the set refills only after the swap reaches the array, so passes shorter than about 20 steps leave bubbles. F(2x2) and direct batches of 56 to 64 tiles are unaffected; 16-tile FP16 F(4x4) passes take 64 array cycles against 32 for their weight set when its request is taken before the swap (see Late weight requests in FP16). ``measure_fp16_56x56_f4`` has 14-tile batches (56-pixel rows), so its passes are 56 busy cycles long. Its sets are full at most 32 cycles after the swap, yet the array idles for one cycle after every pass (2,687 cycles, 98.25% busy in ``make perf``), after the next set is already full.
    * - Post-processing write lanes
      - the post-processing uses two of its four scratchpad write lanes in INT8, so grant stalls are absorbed less well than they could be.
    * - DMA short rows
@@ -44,7 +44,7 @@ Weaknesses
    * - First F(4x4) tile of a pass
      - it reads 36 scratchpad words, which fit the four cycles of an FP16 step only at a row pitch of 4 modulo 16 with every request granted. Other pitches, or grants lost to the DMA, stall the array. FP16 stride-2 direct windows put 16 words on 8 banks and need two of the step's four cycles.
    * - Late weight requests in FP16
-     - the kernel transform's worst case of 43 cycles from swap to full set assumes that the sequencer queues the next request as soon as a staging slot frees. A request that arrives only at the swap would need about 60 cycles, close to the 64 cycles of a 16-tile F(4x4) pass. This is not checked at the top level.
+     - an FP16 F(4x4) set is full 32 cycles after the swap when its request was taken before the swap, and 60 cycles after a request that arrives at or after the swap. A full set then takes 21 more cycles to reach the array as a swap, so a set that is full later than 43 cycles after the swap before it stalls a 64-cycle pass, and by that count a request taken at the swap costs 17 idle cycles. The interface specification's statement that a 16-tile pass is long enough to load the next weight set therefore holds only for requests taken at least 17 cycles before the swap. The top-level testbench's weight-set monitor measured this in two cases of ``make test``, each an FP16 F(4x4) layer of 64x16x32 to 16 channels with 16-tile passes, the streaming order with chunks of one input block, and reads of 200-cycle latency with ready low on 20% of cycles. In ``fp16_f4_late_wset`` the first set of each later chunk was requested 120 to 441 cycles after the swap before it, because its weights and input rows were still loading. The longest time from a swap to the next full set was 501 cycles, and the array was idle in 8,399 of 14,543 cycles (42.25% busy), in 7,748 of them before the next set was full and in 21 after each late set was full. ``fp16_f4_late_wset_keep`` places its IN regions for a kept input, but the model does not set KEEP yet, so on the current RTL it runs the chunk path and gives the same figures. On the RTL before the KEEP bit, which kept the input whenever its regions fit, it loaded only weights per chunk, and the first request of every other chunk came between 103 cycles before and 4 cycles after the swap before it. Where it came within 17 cycles of the swap, the set was full 43 to 64 cycles after the swap, and the array then idled 0 to 19 cycles (15 after a request one cycle before the swap). Both outputs are bit-exact against the model. On ``measure_fp16_56x56_f4`` (``make perf``) every request was taken before its swap and no set took longer than 32 cycles.
    * - Format change spacing at the top level
      - the accumulator needs an INT8 step to arrive at least 7 cycles after the last FP16 step. The accumulator's bench checks that spacing (``acc_fp_mixed_tight``). At the top level the closest format changes are those of the ``*_tight`` cases, with 17 to 22 idle array cycles between the layers, because the sequencer's flush empties the array first. No top-level case reaches the 7-cycle spacing itself.
    * - Short passes on 7x7 layers
@@ -108,6 +108,8 @@ Verification limits
      - ``seq_keep_error`` drops the failing descriptor a few cycles after a later chunk's weight load is handed over, as the command processor does on the error, and checks the halt, the clear and a rerun task by task. The sequencer's bench has no DMA, so it does not check that the failing descriptor's remaining loads make no bursts.
    * - Accuracy from RTL runs
      - the testbench has no memory dump, so the RTL figure of ``make accuracy`` reads the output bytes of top-level runs that passed the bit-exact check against the model. A run that fails gives no figure and fails the target.
+   * - Weight-set monitor outside its cases
+     - the weight-set monitor fails a case only when the case gives each layer's weight sets (``wset_layers``), as ``fp16_f4_late_wset``, ``fp16_f4_late_wset_keep`` and ``measure_fp16_56x56_f4`` do. Every other top-level case only prints its record, so a broken pairing of requests, full sets and swaps there is printed but fails nothing. The monitor was run with ``wset_layers`` on 16 further cases of every mode, outside the suite, and every layer's count of full sets matched the model's passes. With a deliberate test bug in a copy of the RTL before the KEEP bit, whose full-set flag rose 8 cycles late, the monitor's longest swap to full set rose from 32 to 40 cycles on ``fp16_f4`` and its longest fill time from the later of swap and request from 60 to 68 cycles on ``fp16_f4_late_wset_keep``.
    * - Cases the script cannot target
      - the same-cycle APB and hardware updates, abort in the completion cycle and PROD_IDX written during an abort are checked in the command processor's unit bench only; no top-level script can time them.
    * - Load tasks at the top level
