@@ -454,8 +454,12 @@ class Block:
                 desc.pixel_bytes,
             ):
                 may += beats(addr, count)
-        for addr, count in spans:
-            must.append(addr // spec.AXI_BEAT_BYTES)
+        # Every weight and parameter byte is read, so each of their beats is certain
+        for number, (addr, count) in enumerate(spans):
+            if number < 2:
+                must += beats(addr, count)
+            else:
+                must.append(addr // spec.AXI_BEAT_BYTES)
             may += beats(addr, count)
         return must, may
 

@@ -20,6 +20,7 @@ FIELDS = (
     ("fmt", 0, 4, 1, False),
     ("stride2", 0, 5, 1, False),
     ("pad", 0, 6, 1, False),
+    ("keep", 0, 7, 1, False),
     ("act", 0, 8, 2, False),
     ("pool", 0, 10, 2, False),
     ("res", 0, 12, 1, False),
@@ -83,6 +84,7 @@ class Descriptor:
     fmt: int = 0
     stride2: int = 0
     pad: int = 0
+    keep: int = 0
     act: int = 0
     pool: int = 0
     res: int = 0
@@ -272,9 +274,11 @@ class Descriptor:
         return bool(self.stream) and self.mode != spec.MODE_DEPTHWISE
 
     # Scratchpad regions as name -> (base, row pitch, plane pitch, planes, rows, words per row).
-    # The checks use min(BLOCKS, IB) IN planes in the streaming order; kept gives IB planes.
-    def regions(self, kept=False):
+    # kept overrides the KEEP bit, for placing a region before the descriptor is final.
+    def regions(self, kept=None):
         tw, th = self.tile
+        if kept is None:
+            kept = self.keeps_input()
         if self.streams:
             in_planes = self.ib if kept else min(self.blocks, self.ib)
             out_planes = self.ob
@@ -306,25 +310,12 @@ class Descriptor:
         return result
 
     def keeps_input(self):
-        """A streaming layer keeps its band's input when IN0 and IN1 with IB planes pass the fit, overlap and pitch checks."""
-        if not self.streams:
-            return False
-        regions = self.regions(kept=True)
-        extents = {name: self.region_extent(region) for name, region in regions.items()}
-        tensors = list(self.spad_tensors().values())
-        for name in ("IN0", "IN1"):
-            extent = extents[name]
-            if extent[1] >= spec.SPAD_WORDS:
-                return False
-            others = [span for other, span in extents.items() if other != name] + tensors
-            if any(overlaps(extent, span) for span in others):
-                return False
-        _, row_pitch, plane_pitch, planes, rows, _ = regions["IN0"]
-        return planes == 1 or plane_pitch >= rows * row_pitch
+        """KEEP takes effect only in a layer that streams; every other layer ignores it."""
+        return self.streams and bool(self.keep)
 
     def filled_regions(self):
-        """Regions with the extent that the layer fills, a kept input with all its IB planes."""
-        return self.regions(kept=self.keeps_input())
+        """Regions with the extent that the layer fills, which is the extent that the checks use."""
+        return self.regions()
 
     @staticmethod
     def region_extent(region):
@@ -364,30 +355,30 @@ class Descriptor:
         return self.tc * self.tr * pairs * passes
 
     def read_minimum(self):
-        """Bytes and 32-byte beats that the layer must read at least: weights, parameters, input and residual once."""
+        """Bytes and 32-byte beats that the layer must read at least.
+
+        Weights, parameters and the residual count once. The input counts once, or once per output block in
+        a streaming layer with KEEP clear, because each of its chunks loads its own input rows.
+        """
         beat = spec.AXI_BEAT_BYTES
         pairs = self.ob if self.mode == spec.MODE_DEPTHWISE else self.ob * self.ib
         spans = [(self.wgt_addr, pairs * self.pair_bytes), (self.par_addr, self.ob * spec.LANES * spec.PAR_RECORD_BYTES)]
         row_bytes = self.in_w * self.pixel_bytes
+        inputs = []
         if not self.src_spad:
             for block in range(self.ib):
                 for row in range(self.in_h):
-                    spans.append((self.in_addr + block * self.in_plane_pitch + row * self.in_row_pitch, row_bytes))
+                    inputs.append((self.in_addr + block * self.in_plane_pitch + row * self.in_row_pitch, row_bytes))
+        spans += inputs
         if self.res:
             row_bytes = self.out_w * self.pixel_bytes
             for block in range(self.ob):
                 for row in range(self.out_h):
                     spans.append((self.res_addr + block * self.res_plane_pitch + row * self.res_row_pitch, row_bytes))
 
-        # Count each beat once where neighbouring rows share it
-        beats = 0
-        last = -1
-        for first_beat, last_beat in sorted((addr // beat, (addr + size - 1) // beat) for addr, size in spans):
-            if last_beat <= last:
-                continue
-            beats += last_beat - max(first_beat, last + 1) + 1
-            last = last_beat
-        return sum(size for _, size in spans), beats
+        repeats = self.ob - 1 if self.streams and not self.keep else 0
+        size = sum(count for _, count in spans) + repeats * sum(count for _, count in inputs)
+        return size, shared_beats(spans) + repeats * shared_beats(inputs)
 
     def check(self):
         """Number of the first failed check, or 0 for a valid descriptor."""
@@ -437,6 +428,19 @@ class Descriptor:
         if self.strip_tiles % 2:
             return spec.CHECK_STRIP
         return 0
+
+
+def shared_beats(spans):
+    """32-byte beats of byte spans, each beat counted once where neighbouring spans share it."""
+    beat = spec.AXI_BEAT_BYTES
+    beats = 0
+    last = -1
+    for first_beat, last_beat in sorted((addr // beat, (addr + size - 1) // beat) for addr, size in spans):
+        if last_beat <= last:
+            continue
+        beats += last_beat - max(first_beat, last + 1) + 1
+        last = last_beat
+    return beats
 
 
 def overlaps(first, second):

@@ -298,10 +298,11 @@ class Case:
             item = dict(LAYER_DEFAULTS)
             item.update(raw)
             specs.append(item)
-        previous_out = None
         for number, item in enumerate(specs):
+            # A scratchpad input comes from the layer before, or from the layer that src_layer names
+            self.source = int(item.get("src_layer", number - 1))
+            previous_out = self.layers[self.source][2]["out"] if number else None
             desc, arrays = self.build_layer(item, number, previous_out)
-            previous_out = arrays["out"]
             self.layers.append((item, desc, arrays))
 
     def build_layer(self, item, number, previous_out):
@@ -399,7 +400,7 @@ class Case:
         if desc.dst_spad:
             reserved.append(self.place_spad_tensor(desc))
         if desc.src_spad:
-            source = self.layers[-1][1]
+            source = self.layers[self.source][1]
             desc.in_addr = source.out_addr
             desc.in_row_pitch = source.out_row_pitch
             desc.in_plane_pitch = source.out_plane_pitch
@@ -595,9 +596,9 @@ class Case:
         """Regions pinned on an earlier layer's regions, and the first word free of every earlier region."""
         pins = {}
         for name, (number, other) in item.get("region_at", {}).items():
-            pins[name] = self.layers[int(number)][1].filled_regions()[other][0]
+            pins[name] = self.earlier_base(int(number), other)
         for name, (number, other) in item.get("region_below", {}).items():
-            pins[name] = ("below", self.layers[int(number)][1].filled_regions()[other][0])
+            pins[name] = ("below", self.earlier_base(int(number), other))
         floor = 0
         if item.get("regions_after_layers"):
             for _, earlier, _ in self.layers:
@@ -605,6 +606,13 @@ class Case:
                     floor = max(floor, Descriptor.region_extent(region)[1] + 1)
             floor = (floor + 15) // 16 * 16
         return pins, floor
+
+    def earlier_base(self, number, other):
+        """First word of an earlier layer's region, or of its resident tensor (SRC or DST)."""
+        earlier = self.layers[number][1]
+        if other in ("SRC", "DST"):
+            return earlier.spad_tensors()[other][0]
+        return earlier.filled_regions()[other][0]
 
     def plan_regions(self, desc, item, reserved, pins=None, floor=0):
         pair = desc.pair_bytes
@@ -628,17 +636,19 @@ class Case:
             desc.band_rows = rows
             for aligned in (True, False):
                 if self.place_regions(
-                    desc, reserved, aligned, modulo, pins or {}, floor, item.get("keep_input"), item.get("region_gap", {})
+                    desc, reserved, aligned, modulo, pins or {}, floor, item.get("keep_input"), item.get("region_gap", {}),
+                    item.get("input_room"),
                 ):
                     return
         if item["expect_check"]:
             return
         raise CaseError("the layer's regions do not fit the scratchpad")
 
-    def place_regions(self, desc, reserved, aligned, modulo, pins=None, floor=0, keep=False, gaps=None):
+    def place_regions(self, desc, reserved, aligned, modulo, pins=None, floor=0, keep=False, gaps=None, room=False):
         shapes = {}
-        # Leave room for IB planes in each IN region where a streaming layer is to keep its input
-        for name, region in desc.regions(kept=bool(keep)).items():
+        # Set KEEP where a streaming layer is to keep its input, and leave room for IB planes in each IN region
+        desc.keep = int(bool(keep) and desc.streams)
+        for name, region in desc.regions(kept=bool(keep or room)).items():
             words = region[5]
             row_pitch = words + ((modulo - words) % 16 if aligned and modulo >= 0 else 0)
             shapes[name] = (row_pitch, region[4] * row_pitch, region[3], region[4], words)
@@ -686,8 +696,6 @@ class Case:
         desc.out_rp, desc.out_pp = shapes["OUT0"][0], shapes["OUT0"][1]
         if desc.res:
             desc.res_rp, desc.res_pp = shapes["RES0"][0], shapes["RES0"][1]
-        if keep and desc.streams and not desc.keeps_input():
-            return False
         return desc.check() == 0
 
     # Cycle budget of a wait
@@ -1015,7 +1023,7 @@ class Generator:
         pool = {v: k for k, v in spec.POOL_NAMES.items()}.get(desc.pool, str(desc.pool))
         flags = [
             name
-            for name in ("stride2", "pad", "res", "stream", "src_spad", "dst_spad", "fence", "irq")
+            for name in ("stride2", "pad", "keep", "res", "stream", "src_spad", "dst_spad", "fence", "irq")
             if getattr(desc, name)
         ]
         text = (
@@ -1055,6 +1063,13 @@ class Generator:
         driver.read(spec.ERR_CODE)
 
     def closing(self, driver, show_counters=False):
+        if self.data.get("check_read_beats"):
+            # Every descriptor fetch is 4 beats; a layer reads at least its model figure
+            valid = [desc for desc in self.descs if desc.check() == 0]
+            least = spec.DESC_BYTES // spec.AXI_BEAT_BYTES * len(self.descs)
+            least += sum(desc.read_minimum()[1] for desc in valid)
+            driver.comment("the layers' least read beats, with the input once per output block where KEEP is clear")
+            driver.emit(f"expect_read_beats {least}")
         if show_counters:
             driver.comment("a read with mask 0 prints the value without checking it")
             for addr in (spec.CYCLE_LO, spec.CYCLE_HI, spec.MAC_BUSY_LO, spec.MAC_BUSY_HI):
@@ -1240,6 +1255,14 @@ class Generator:
         elif target == "input":
             lo = desc.in_addr // 32 * 32
             hi = lo + 1
+        elif target == "weights" and "pair" in injection:
+            # The first 512-byte block boundary inside the pair block, where a burst of its load must start
+            ob, ib = (int(value) for value in injection["pair"])
+            start = desc.wgt_addr + (ob * desc.ib + ib) * desc.pair_bytes
+            lo = (start + 511) // 512 * 512
+            hi = lo + 1
+            if lo + spec.AXI_BEAT_BYTES > start + desc.pair_bytes:
+                raise CaseError("the pair block holds no 512-byte block boundary")
         elif target == "weights":
             lo = desc.wgt_addr // 32 * 32
             hi = lo + 1

@@ -32,7 +32,7 @@ def test_read_minimum_counts_shared_beats_once():
     assert beats == 2 + 5 + 2
 
 
-def test_kept_input_needs_room_for_every_plane():
+def test_keep_sizes_the_input_regions_for_every_plane():
     desc = layer(mode=spec.MODE_F2, stream=1, pad=1, in_w=14, in_h=14, in_c=40, out_c=16, blocks=2, band_rows=7)
     desc.in_rp, desc.in_pp = 8, 16 * 8
     desc.out_rp, desc.out_pp = 8, 14 * 8
@@ -40,11 +40,43 @@ def test_kept_input_needs_room_for_every_plane():
     desc.out_base0, desc.out_base1 = 20000, 30000
     assert desc.check() == 0
     assert not desc.keeps_input()
+    assert desc.regions()["IN0"][3] == 2
+
+    # IB planes of IN0 run into IN1, past the top, or over a plane pitch too small
+    desc.keep = 1
+    assert desc.keeps_input()
+    assert desc.regions()["IN0"][3] == 5
+    assert desc.check() == spec.CHECK_OVERLAP
+    desc.in_base1 = 65536 - 4 * 16 * 8
+    assert desc.check() == spec.CHECK_REGION_FIT
     desc.in_base1 = 10000
-    assert desc.keeps_input()
-    desc.blocks = 5
-    desc.in_base1 = 5 * 16 * 8
-    assert desc.keeps_input()
+    assert desc.check() == 0
+    desc.blocks, desc.in_pp = 1, 0
+    assert desc.check() == spec.CHECK_PITCH
+    desc.keep = 0
+    assert desc.check() == 0
+
+
+def test_keep_is_ignored_outside_the_streaming_order():
+    resident = layer(mode=spec.MODE_DIRECT, pad=1, in_w=8, in_h=4, in_c=24, out_c=8, keep=1)
+    depthwise = layer(mode=spec.MODE_DEPTHWISE, stream=1, pad=1, in_w=8, in_h=4, in_c=24, out_c=24, keep=1)
+    for desc in (resident, depthwise):
+        plain = layer(**{**vars(desc), "keep": 0})
+        assert not desc.keeps_input()
+        assert desc.regions() == plain.regions()
+        assert desc.read_minimum() == plain.read_minimum()
+    assert depthwise.regions()["IN0"][3] == 1
+
+
+def test_read_minimum_counts_the_input_per_output_block_without_keep():
+    desc = layer(mode=spec.MODE_1X1, stream=1, in_w=4, in_h=2, in_c=16, out_c=24, blocks=1)
+    desc.wgt_addr, desc.par_addr, desc.in_addr = 0x1000, 0x2000, 0x3000
+    desc.in_row_pitch, desc.in_plane_pitch = 32, 64
+    size, beats = desc.read_minimum()
+    # Input 2 planes of 2 rows of one beat, weights 6 pair blocks of 2 beats, parameters 24 records
+    assert (size, beats) == (6 * 64 + 24 * 16 + 3 * 4 * 32, 12 + 12 + 3 * 4)
+    desc.keep = 1
+    assert desc.read_minimum() == (6 * 64 + 24 * 16 + 4 * 32, 12 + 12 + 4)
 
 
 def test_batches_follow_the_batch_rule():
