@@ -680,7 +680,7 @@ module tb_top;
       arg = '{default: 0};
       case (cmd)
         "axi_cfg", "idle", "reset", "reset_dut_only", "inject_count", "wait_irq", "expect_irq",
-            "wait_outstanding", "expect_read_beats": begin
+            "wait_outstanding", "expect_read_beats", "expect_read_beats_most": begin
           for (int i = 1; i < words.size() && i <= 5; i++) begin
             if (words[i] != "rd" && words[i] != "wr" && words[i] != "slverr" &&
                 words[i] != "decerr" && words[i] != "done" && words[i] != "error") begin
@@ -832,6 +832,13 @@ module tb_top;
             fail_text(line_no, "expect_read_beats takes the least count of read beats");
           end else if (u_mem.beats_seen(1'b0) < arg[0]) begin
             fail(line_no, "read beats at least", 0, arg[0], u_mem.beats_seen(1'b0));
+          end
+        end
+        "expect_read_beats_most": begin
+          if (words.size() != 2) begin
+            fail_text(line_no, "expect_read_beats_most takes the most count of read beats");
+          end else if (u_mem.beats_seen(1'b0) > arg[0]) begin
+            fail(line_no, "read beats at most", 0, arg[0], u_mem.beats_seen(1'b0));
           end
         end
         "mark_writes": u_mem.clear_write_counts();
