@@ -850,6 +850,54 @@ def layer_cycles(desc, rd_lat, wr_lat, stretch):
     return compute + drain + reads + writes
 
 
+def chunk_blocks(desc):
+    """Input blocks of each chunk of the streaming order: sizes differ by at most one, longer chunks first."""
+    count = ceil_div(desc.ib, desc.blocks)
+    size, longer = divmod(desc.ib, count)
+    return [size + 1] * longer + [size] * (count - longer)
+
+
+def kept_read_most(desc):
+    """Most read beats of a streaming layer with KEEP in effect that reads its input from memory.
+
+    The input band is read once per band and strip, each row with two more beats than it spans (a shared
+    burst may read a gap of two beats), the residual likewise, and for each batch and output block the
+    parameter records and each chunk's weights, with two more beats per load.
+    """
+    beat = spec.AXI_BEAT_BYTES
+    tw, th = desc.tile
+    kernel, stride, pad, pixel = desc.kernel, desc.stride, desc.padding, desc.pixel_bytes
+    work = batches(desc)
+    most = 0
+
+    # Input band and residual band once per band and strip
+    bands = sorted({(strip, row // desc.band_rows * desc.band_rows) for strip, row, _, _ in work})
+    for strip, band in bands:
+        first_col, last_col = desc.strip_tile_columns(strip)
+        in_first = max(first_col * tw * stride - pad, 0)
+        in_last = min(desc.in_w, (last_col * tw - 1) * stride - pad + kernel)
+        rows = min(desc.band_rows, desc.tr - band)
+        top = band * th * stride - pad
+        bottom = (band + rows) * th * stride - pad + kernel - stride
+        for plane in range(desc.ib):
+            for y in range(max(top, 0), min(bottom, desc.in_h)):
+                addr = desc.in_addr + plane * desc.in_plane_pitch + y * desc.in_row_pitch + in_first * pixel
+                most += row_traffic(addr, (in_last - in_first) * pixel)[0] + 2
+        if desc.res:
+            out_first = first_col * tw
+            out_last = min(desc.out_w, last_col * tw)
+            for plane in range(desc.ob):
+                for y in range(band * th, min((band + rows) * th, desc.out_h)):
+                    addr = desc.res_addr + plane * desc.res_plane_pitch + y * desc.res_row_pitch + out_first * pixel
+                    most += row_traffic(addr, (out_last - out_first) * pixel)[0] + 2
+
+    # Parameters and weights for each batch and output block
+    loads = sum(ceil_div(blocks * desc.pair_bytes, beat) + 2 for blocks in chunk_blocks(desc))
+    records = ceil_div(spec.LANES * spec.PAR_RECORD_BYTES, beat) + 2
+    most += len(work) * desc.ob * (loads + records)
+    return most
+
+
 class Driver:
     """Software driver: emits script lines and keeps the model in step."""
 
@@ -1070,6 +1118,15 @@ class Generator:
             least += sum(desc.read_minimum()[1] for desc in valid)
             driver.comment("the layers' least read beats, with the input once per output block where KEEP is clear")
             driver.emit(f"expect_read_beats {least}")
+        if self.data.get("check_kept_reads"):
+            # Two fetches per descriptor cover a prefetch; every layer must keep its input and read it from memory
+            most = 2 * spec.DESC_BYTES // spec.AXI_BEAT_BYTES * len(self.descs)
+            for desc in self.descs:
+                if not desc.keeps_input() or desc.src_spad or desc.check():
+                    raise CaseError("check_kept_reads needs valid layers that keep an input read from memory")
+                most += kept_read_most(desc)
+            driver.comment("the most read beats with the input once per band, below the input once per output block")
+            driver.emit(f"expect_read_beats_most {most}")
         if show_counters:
             driver.comment("a read with mask 0 prints the value without checking it")
             for addr in (spec.CYCLE_LO, spec.CYCLE_HI, spec.MAC_BUSY_LO, spec.MAC_BUSY_HI):

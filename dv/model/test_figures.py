@@ -116,3 +116,17 @@ def test_weight_sets_follow_the_batches():
     # Depthwise passes go over the output blocks alone
     depthwise = layer(mode=spec.MODE_DEPTHWISE, pad=1, in_w=16, in_h=4, in_c=24, out_c=24, band_rows=4)
     assert gen_case.weight_sets(depthwise) == 1 * 3 * 9
+
+
+def test_kept_read_bound_separates_the_two_paths():
+    # The bound of stream_keep_read_once lies above its least reads and below the least reads of KEEP clear
+    desc = layer(mode=spec.MODE_DIRECT, stream=1, keep=1, pad=1, res=1, in_w=40, in_h=8, in_c=40, out_c=32,
+                 blocks=2, band_rows=4)
+    desc.wgt_addr, desc.par_addr, desc.in_addr, desc.res_addr = 0x10000, 0x20000, 0x30000, 0x40000
+    desc.in_row_pitch, desc.in_plane_pitch = 40 * 8, 40 * 8 * 8
+    desc.res_row_pitch, desc.res_plane_pitch = 40 * 8, 40 * 8 * 8
+    assert gen_case.chunk_blocks(desc) == [2, 2, 1]
+    most = gen_case.kept_read_most(desc)
+    kept = desc.read_minimum()[1]
+    desc.keep = 0
+    assert kept < most < desc.read_minimum()[1]
