@@ -62,7 +62,7 @@ written yet is marked so and listed in the known issues.
      - 7x7x2,048 to 512 F(2x2): parameters inside a weight half push two 1x1 blocks of 8,192 channels over
      - target miss
      - word-granular rows; parameters in their own buffer
-     - ``measure_int8_7x7_2048_f2`` in ``make perf``: 14.5% array busy, listed in the known issues
+     - ``measure_int8_7x7_2048_f2`` in ``make perf`` with KEEP clear: 29.70% array busy; ``deep_int8_7x7_2048_f2`` in ``make perf-deep`` with KEEP: 61.29%; listed in the known issues
    * - 10
      - 1x1 INT8 with 16 input channels: 192-cycle passes against a 256-cycle drain
      - throughput, no target

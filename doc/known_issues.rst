@@ -36,7 +36,7 @@ Weaknesses
    * - No load lookahead across layers
      - a layer's first band loads only after the previous layer has issued all its tasks, so back-to-back layers leave the array idle at the boundary. No measured case covers this.
    * - Narrow deep INT8 layer
-     - the 7x7, 2,048-to-512-channel F(2x2) layer of design review finding 9 kept the array busy in 14.5% of its 1,836,916 cycles (``measure_int8_7x7_2048_f2`` in ``make perf``), measured before the streaming order could keep its input and before load rows shared read bursts. Each 7-pixel input row was then an AXI burst of 2 or 3 beats that held one of the 16 read slots for the 150-cycle read latency. With shared bursts and the streaming order of that time (input loaded again for every output block, chunks of 227 and 29 input blocks) it measured 22.6% of 1,159,187 cycles. The read slots then no longer set the pace, but the realigner, which writes the weights as well, needs by count 7,680 chunk cycles for an output block's input (2,560 rows of 3 chunks, pad rows included) and 4,608 for its weights, against 4,096 cycles of compute. The streaming order now keeps the input for the band when the descriptor sets KEEP, and splits the 256 input blocks into two chunks of 128. This case does not set KEEP, so it still loads the input rows once per output block; ``make perf-deep`` runs the layer with KEEP. The weights alone allow 71.1% busy at the memory model's 80% read ready. No requirement sets a figure.
+     - the 7x7, 2,048-to-512-channel F(2x2) layer of design review finding 9 streams, because one output block's weights (147,456 bytes) do not fit half the weight buffer. With KEEP set, ``make perf-deep`` measures 61.29% array busy (262,144 of 427,696 cycles), reading 1.00 times the least bytes that the layer needs, so the input is read once. The weight reads alone allow 71.1% busy at the memory model's 80% read ready (18 beats of weights for each 16-step pass). The aim of coming within 10% of that bound, at least 64.0%, is not met (the figure is 86.2% of the bound, 9.8 points below it): the short passes of 7x7 layers (see below) limit the layer to 64%, and the remaining 2.7 points were not traced. ``measure_int8_7x7_2048_f2`` in ``make perf`` runs the same layer with KEEP clear, so each chunk loads its input rows again for every output block: it reads 1.80 times the bytes of the kept run and is busy in 29.70% of 892,228 cycles. The read slots no longer set its pace, but the realigner, which writes the weights as well, needs by count 7,680 chunk cycles for an output block's input (2,560 rows of 3 chunks, pad rows included) and 4,608 for its weights, against 4,096 cycles of compute. Earlier RTL measured 14.5% of 1,836,916 cycles and then 22.6% of 1,159,187 on that case. No requirement sets a figure.
    * - KEEP sizes both IN regions
      - with KEEP both IN0 and IN1 must hold IB planes, also in a layer of one band and one strip, which never loads IN1. The 7x7, 2,048-to-512-channel F(2x2) layer (BAND_ROWS 4, IB 256, 10 band input rows) needs 2 x 256 x 10 x IN_RP words, so 102,400 words with an IN row pitch of 20 and the descriptor is invalid with KEEP. With the IN row pitch at its 5 words per row it needs 25,600 words and fits.
    * - Kept input at band boundaries
@@ -48,11 +48,11 @@ Weaknesses
    * - Format change spacing at the top level
      - the accumulator needs an INT8 step to arrive at least 7 cycles after the last FP16 step. The accumulator's bench checks that spacing (``acc_fp_mixed_tight``). At the top level the closest format changes are those of the ``*_tight`` cases, with 17 to 22 idle array cycles between the layers, because the sequencer's flush empties the array first. No top-level case reaches the 7-cycle spacing itself.
    * - Short passes on 7x7 layers
-     - a 7x7 F(2x2) layer has 16 tiles, so each of its passes is 16 steps long, and the array idles for 9 cycles after every pass while the next weight set fills (see Short passes). This limits such layers to 64% busy, below the 71.1% that their weight reads allow at the memory model's 80% read ready. ``make perf-deep`` measures 61.3% on the 7x7x2,048-to-512 layer, which reads its input once per band (1.00 times the least bytes the layer needs), and 58.2% on 7x7x512-to-512 in the streaming order with a kept input. With ``+mac_gaps=1`` the testbench prints the 9-cycle gaps. Direct 7x7 layers have passes of 7 steps, and 7x7x512-to-512 in direct mode is busy in 63.6% of cycles, about 4 idle cycles a pass; its weight reads would allow 100%.
+     - a 7x7 F(2x2) layer has 16 tiles, so each of its passes is 16 steps long, and the array idles for 9 cycles after every pass while the next weight set fills (see Short passes). This limits such layers to 64% busy, below the 71.1% that their weight reads allow at the memory model's 80% read ready. ``make perf-deep`` measures 61.29% on the 7x7x2,048-to-512 layer with KEEP, and 58.26% on 7x7x512-to-512 in the streaming order with KEEP, both reading their input once per band (1.00 times the least bytes for the second). The 7x7x512 streaming run also idles in 51 longer gaps of 15 to 415 cycles, about one every second output block, 10,562 cycles in all, seen with ``+mac_gaps=12``; their cause was not traced. With ``+mac_gaps=1`` the testbench prints the 9-cycle gaps. Direct 7x7 layers have passes of 7 steps and about 4 idle cycles a pass: 7x7x512-to-512 in direct mode is busy in 63.64% of cycles and 7x7x2,048-to-512 in 63.64%, where their weight reads would allow 100%.
    * - Resident order on narrow deep layers
-     - the 7x7x512-to-512 F(2x2) layer fits the resident order in 22 weight groups of 3 output blocks, and each group loads the input band again. It reads 1.32 times its least bytes and keeps the array busy in 48.7% of cycles, against 1.00 times and 58.2% in the streaming order with a kept input (``make perf-deep``). Software that picks the resident order whenever it fits loses on such layers.
+     - the 7x7x512-to-512 F(2x2) layer fits the resident order in 22 weight groups of 3 output blocks, and each group loads the input band again. It reads 1.32 times its least bytes and keeps the array busy in 48.72% of cycles, against 1.00 times and 58.26% in the streaming order with KEEP (``make perf-deep``). Its 98,980 read beats take at least 123,725 cycles at the memory model's 80% read ready, so the reads alone limit it to 53.0% busy. Software that picks the resident order whenever it fits loses on such layers.
    * - Fenced layer boundary
-     - two 14x14x256-to-256 F(2x2) layers chained through the scratchpad leave the array idle for 8,093 cycles between the last step of the first layer and the first step of the second (``make perf-deep``). The second layer sets FENCE (the region wait would hold it the same way), so none of its tasks starts before the first layer has stored its last band, and its first weight group of 7 output blocks (129,024 bytes) alone takes about 5,000 cycles to read at 80% read ready.
+     - two 14x14x256-to-256 F(2x2) layers chained through the scratchpad leave the array idle for 8,162 cycles between the last step of the first layer and the first step of the second (``make perf-deep``), so the pair is busy in 92.43% of its span while each layer alone is busy in 99.94% and 99.94%. The second layer sets FENCE (the region wait would hold it the same way), so none of its tasks starts before the first layer has stored its last band, and its first weight group of 7 output blocks (129,024 bytes) alone takes about 5,000 cycles to read at 80% read ready.
 
 Synthesis and layout
 --------------------
@@ -106,6 +106,8 @@ Verification limits
      - the descriptor check clears the latched KEEP bit unless the layer streams, and the tiler also reads KEEP only in the streaming order, so a fault that drops either of the two gates changes no task. A copy of the sequencer with the check's gate removed passed ``seq_keep_ignored``, which runs depthwise and resident layers with KEEP set. The unit tests therefore show the specified outcome but cannot catch such a fault.
    * - Error on a kept input's chunk at the unit level
      - ``seq_keep_error`` drops the failing descriptor a few cycles after a later chunk's weight load is handed over, as the command processor does on the error, and checks the halt, the clear and a rerun task by task. The sequencer's bench has no DMA, so it does not check that the failing descriptor's remaining loads make no bursts.
+   * - KEEP at the top level
+     - ``stream_keep_clear_fits`` and ``stream_keep_clear_one_chunk`` show that a streaming layer with KEEP clear loads its input once per output block only through a lower bound on the run's read beats, and ``stream_keep_read_once`` shows the kept input only through an upper bound; neither looks at single loads. ``stream_keep_clear_resident`` failed on the RTL with the old automatic rule (the review's fault) and passes on the RTL with KEEP. In ``keep_ignored`` the depthwise layer's IN regions have room for BLOCKS planes only, so a check that sized them for IB planes would refuse the descriptor. That was reasoned, not run against a faulty copy, and the resident layer of that case reads the same planes with or without KEEP, so it cannot fail from KEEP. ``stream_keep_chain_spad_nofence`` passes, but like the ``region_wait_*`` cases it cannot show that the wait opens no race window.
    * - Accuracy from RTL runs
      - the testbench has no memory dump, so the RTL figure of ``make accuracy`` reads the output bytes of top-level runs that passed the bit-exact check against the model. A run that fails gives no figure and fails the target.
    * - Weight-set monitor outside its cases

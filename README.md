@@ -51,7 +51,7 @@ Open items are in `doc/known_issues.rst`.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | MAC array busy from first to last tile, 56x56x64-to-64 INT8 F(2x2), 150-cycle read latency, ready low on 20% of cycles | at least 85% | 99.75% (50,176 of 50,303 cycles) | `make perf` |
-| F(2x2) cycles over direct cycles on that layer | at most 0.5 | 0.420 (57,269 against 136,231) | `make perf` |
+| F(2x2) cycles over direct cycles on that layer | at most 0.5 | 0.419 (56,953 against 135,974) | `make perf` |
 | DMA read bandwidth, long box, 200-cycle read latency | at least 90% | 99.4% (32,768 beats in 32,968 cycles) | `make dma-bw` |
 | RTL line and branch coverage | at least 90% | 99.9% lines, 99.2% branches, 93 of 93 cover points | `make coverage` |
 | FP16 F(2x2) accuracy, largest error over the sum of absolute products, 1/3/8/64 input channels | under 2^-9 | 2^-11.05 worst (RTL runs), 2^-11.07 worst (model) | `make accuracy` |
@@ -59,10 +59,20 @@ Open items are in `doc/known_issues.rst`.
 | Mutants killed | 30, at most two waived | 39 of 41 rows killed, 2 waived as equivalent | `make mutants` |
 | Formal proofs of ordering and ownership | all pass | 15 of 15 tasks, the scoreboard unbounded | `make formal` |
 | 1x1 INT8 layer with 16 input channels, array busy | none | 41.2% | `measure_1x1_c16` in `make test` |
-| 56x56x64-to-64 FP16 cycles, array busy from first to last tile: F(2x2), F(4x4), direct | none | 221,257, 100.0%; 174,127, 98.3%; 536,995, 100.0% | `make perf` |
+| 56x56x64-to-64 FP16 cycles, array busy from first to last tile: F(2x2), F(4x4), direct | none | 221,257, 100.0%; 174,127, 98.2%; 536,995, 100.0% | `make perf` |
 | FP16 F(4x4) on that layer, longest time from a swap to the next full weight set, against the pass from swap to swap | none | 32 cycles against 57 (14-tile batches) | `make perf` |
 | FP16 F(4x4) with late weight requests (64x16x32 to 16, 16-tile passes, 200-cycle reads), array busy and longest swap to full set | none | 42.3% (8,399 idle of 14,543 cycles), 501 cycles | `fp16_f4_late_wset` in `make test` |
-| 7x7x2,048-to-512 INT8 F(2x2), array busy | none | 14.5% of 1,836,916 cycles | `make perf` |
+| 7x7x2,048-to-512 INT8 F(2x2) in the streaming order with KEEP clear, array busy | none | 29.70% of 892,228 cycles | `make perf` |
+| 28x28x128-to-128 INT8 F(2x2), resident order, 150-cycle reads, ready low on 20% of cycles: cycles, array busy from first to last tile, DMA read bytes against the layer's least | none | 58,692; 98.16% (50,176 of 51,114); 419,072 against 249,856 bytes (1.68 times) | `make perf-deep` |
+| 28x28x128-to-128 INT8 direct, resident order, 150-cycle reads, ready low on 20% of cycles: cycles, array busy from first to last tile, DMA read bytes against the layer's least | none | 138,015; 99.98% (129,024 of 129,055); 399,616 against 249,856 bytes (1.60 times) | `make perf-deep` |
+| 14x14x256-to-256 INT8 F(2x2), resident order, 150-cycle reads, ready low on 20% of cycles: cycles, array busy from first to last tile, DMA read bytes against the layer's least | none | 59,342; 99.94% (50,176 of 50,207); 931,488 against 644,096 bytes (1.45 times) | `make perf-deep` |
+| 14x14x256-to-256 INT8 direct, resident order, 150-cycle reads, ready low on 20% of cycles: cycles, array busy from first to last tile, DMA read bytes against the layer's least | none | 138,045; 99.98% (129,024 of 129,055); 866,848 against 644,096 bytes (1.35 times) | `make perf-deep` |
+| 7x7x512-to-512 INT8 F(2x2), resident order, 150-cycle reads, ready low on 20% of cycles: cycles, array busy from first to last tile, DMA read bytes against the layer's least | none | 141,693; 48.72% (65,536 of 134,510); 3,167,360 against 2,392,576 bytes (1.32 times) | `make perf-deep` |
+| 7x7x512-to-512 INT8 F(2x2), streaming order with KEEP, 150-cycle reads, ready low on 20% of cycles: cycles, array busy from first to last tile, DMA read bytes against the layer's least | none | 118,827; 58.26% (65,536 of 112,494); 2,400,384 against 2,392,576 bytes (1.00 times) | `make perf-deep` |
+| 7x7x512-to-512 INT8 direct, resident order, 150-cycle reads, ready low on 20% of cycles: cycles, array busy from first to last tile, DMA read bytes against the layer's least | none | 413,723; 63.64% (258,048 of 405,500); 3,164,544 against 2,392,576 bytes (1.32 times) | `make perf-deep` |
+| 7x7x2,048-to-512 INT8 F(2x2), streaming order with KEEP, 150-cycle reads, ready low on 20% of cycles: cycles, array busy from first to last tile, DMA read bytes against the layer's least | none in the requirements; project aim within 10% of the 71.1% weight-read bound, at least 64.0% | 441,260; 61.29% (262,144 of 427,696); 9,552,416 against 9,545,728 bytes (1.00 times); aim not met | `make perf-deep` |
+| 7x7x2,048-to-512 INT8 direct, streaming order with KEEP, 150-cycle reads, ready low on 20% of cycles: cycles, array busy from first to last tile, DMA read bytes against the layer's least | none | 1,639,334; 63.64% (1,032,192 of 1,622,012); 9,557,408 against 9,545,728 bytes (1.00 times) | `make perf-deep` |
+| Two chained 14x14x256-to-256 INT8 F(2x2) layers, the second reading the first's output from the scratchpad with FENCE, 150-cycle reads, ready low on 20% of cycles: cycles, array busy, idle array cycles at the boundary, DMA read bytes | none | 117,124; 92.43% (100,352 of 108,576), first layer 99.94% (50,176 of 50,207); second layer 99.94% (50,176 of 50,207); 8,162 idle cycles at the boundary; 1,455,616 against 1,238,016 bytes (1.18 times) | `make perf-deep` |
 
 Synthesis and layout results are in `doc/known_issues.rst`. The full-size
 design synthesizes unit by unit and is timed whole by `make synth`: it misses
