@@ -1040,8 +1040,10 @@ F(4x4) computes a batch of 16 tiles per weight set where the requirements'
 array takes 64. A tile's 36 positions take three accumulator rows, so 64
 tiles would need 2,304 accumulator entries per channel block against the
 1,024 that the accumulator holds. Sixteen tiles are the largest power of two
-that fits, and a 16-tile pass still keeps the array busy for 64 cycles, which
-is long enough to load the next weight set.
+that fits, and a 16-tile pass still keeps the array busy for 64 cycles. That
+is long enough to load the next weight set when its weights are in the weight
+buffer at least 17 cycles before the swap. A set whose weights arrive later
+stalls the array until it is full (see the known issues).
 
 Accuracy
 ^^^^^^^^

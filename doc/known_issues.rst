@@ -44,7 +44,7 @@ Weaknesses
    * - First F(4x4) tile of a pass
      - it reads 36 scratchpad words, which fit the four cycles of an FP16 step only at a row pitch of 4 modulo 16 with every request granted. Other pitches, or grants lost to the DMA, stall the array. FP16 stride-2 direct windows put 16 words on 8 banks and need two of the step's four cycles.
    * - Late weight requests in FP16
-     - an FP16 F(4x4) set is full 32 cycles after the swap when its request was taken before the swap, and 60 cycles after a request that arrives at or after the swap. A full set then takes 21 more cycles to reach the array as a swap, so a set that is full later than 43 cycles after the swap before it stalls a 64-cycle pass, and by that count a request taken at the swap costs 17 idle cycles. The interface specification's statement that a 16-tile pass is long enough to load the next weight set therefore holds only for requests taken at least 17 cycles before the swap. The top-level testbench's weight-set monitor measured this in two cases of ``make test``, each an FP16 F(4x4) layer of 64x16x32 to 16 channels with 16-tile passes, the streaming order with chunks of one input block, and reads of 200-cycle latency with ready low on 20% of cycles. In ``fp16_f4_late_wset`` the first set of each later chunk was requested 120 to 441 cycles after the swap before it, because its weights and input rows were still loading. The longest time from a swap to the next full set was 501 cycles, and the array was idle in 8,399 of 14,543 cycles (42.25% busy), in 7,748 of them before the next set was full and in 21 after each late set was full. ``fp16_f4_late_wset_keep`` places its IN regions for a kept input, but the model does not set KEEP yet, so on the current RTL it runs the chunk path and gives the same figures. On the RTL before the KEEP bit, which kept the input whenever its regions fit, it loaded only weights per chunk, and the first request of every other chunk came between 103 cycles before and 4 cycles after the swap before it. Where it came within 17 cycles of the swap, the set was full 43 to 64 cycles after the swap, and the array then idled 0 to 19 cycles (15 after a request one cycle before the swap). Both outputs are bit-exact against the model. On ``measure_fp16_56x56_f4`` (``make perf``) every request was taken before its swap and no set took longer than 32 cycles.
+     - an FP16 F(4x4) set is full 32 cycles after the swap when its request was taken before the swap, and 60 cycles after a request that arrives at or after the swap. A full set then takes 21 more cycles to reach the array as a swap, so a set that is full later than 43 cycles after the swap before it stalls a 64-cycle pass, and by that count a request taken at the swap costs 17 idle cycles. The interface specification therefore states that a 16-tile pass is long enough to load the next weight set only when its request is taken at least 17 cycles before the swap. The top-level testbench's weight-set monitor measured this in two cases of ``make test``, each an FP16 F(4x4) layer of 64x16x32 to 16 channels with 16-tile passes, the streaming order with chunks of one input block, and reads of 200-cycle latency with ready low on 20% of cycles. In ``fp16_f4_late_wset`` the first set of each later chunk was requested 120 to 441 cycles after the swap before it, because its weights and input rows were still loading. The longest time from a swap to the next full set was 501 cycles, and the array was idle in 8,399 of 14,543 cycles (42.25% busy), in 7,748 of them before the next set was full and in 21 after each late set was full. ``fp16_f4_late_wset_keep`` places its IN regions for a kept input, but the model does not set KEEP yet, so on the current RTL it runs the chunk path and gives the same figures. On the RTL before the KEEP bit, which kept the input whenever its regions fit, it loaded only weights per chunk, and the first request of every other chunk came between 103 cycles before and 4 cycles after the swap before it. Where it came within 17 cycles of the swap, the set was full 43 to 64 cycles after the swap, and the array then idled 0 to 19 cycles (15 after a request one cycle before the swap). Both outputs are bit-exact against the model. On ``measure_fp16_56x56_f4`` (``make perf``) every request was taken before its swap and no set took longer than 32 cycles.
    * - Format change spacing at the top level
      - the accumulator needs an INT8 step to arrive at least 7 cycles after the last FP16 step. The accumulator's bench checks that spacing (``acc_fp_mixed_tight``). At the top level the closest format changes are those of the ``*_tight`` cases, with 17 to 22 idle array cycles between the layers, because the sequencer's flush empties the array first. No top-level case reaches the 7-cycle spacing itself.
    * - Short passes on 7x7 layers
