@@ -38,7 +38,8 @@ flow_source $platform/setRC.tcl
 # that timing came out up to 150 ps harsher than the units' own estimates. The
 # margin is taken in synthesis only, and every slack is still reported against
 # the full period of the constraints.
-set_layout_estimate -figures {aim 0.94}
+set aim 0.94
+set_layout_estimate -figures [list aim $aim]
 
 # Leave out the cells that the platform bars
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
@@ -72,6 +73,17 @@ set_reset_inputs i_rst_n
 
 # Constrain, build and report
 read_sdc $sdc
+
+# The estimate's paths are needed at the aimed share of the period. Give that
+# share of the shortest clock back, so every slack counts against the full period.
+set period ""
+foreach clock [get_clocks *] {
+  set clock_period [get_property $clock period]
+  if {$period eq "" || $clock_period < $period} {
+    set period $clock_period
+  }
+}
+set aim_share [expr {(1.0 - $aim) * $period}]
 if {$kept_modules eq ""} {
   synthesize -stages $out_dir/stages
 } else {
@@ -93,6 +105,7 @@ set handle [open $out_dir/estimate.txt r]
 set estimate_slack ""
 foreach line [split [read $handle] "\n"] {
   if {[regexp {^Path from .* slack (-?[0-9.]+)$} $line -> slack]} {
+    set slack [format %.3f [expr {$slack + $aim_share}]]
     if {$estimate_slack eq "" || $slack < $estimate_slack} {
       set estimate_slack $slack
     }
@@ -138,6 +151,7 @@ if {$kept_modules ne ""} {
   foreach line [split [read $handle_estimate] "\n"] {
     regexp {^Module (\S+): period} $line -> module
     if {[regexp {^Path from .* slack (-?[0-9.]+)$} $line -> slack]} {
+      set slack [format %.3f [expr {$slack + $aim_share}]]
       if {![dict exists $module_slack $module] || $slack < [dict get $module_slack $module]} {
         dict set module_slack $module $slack
       }
