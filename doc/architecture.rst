@@ -149,9 +149,7 @@ FP16 datapath
 An FP16 step holds the array for four cycles. The input transform copies the
 whole window, then feeds two lanes a cycle through two exact transform lanes
 (fixed point in units of 2^-24, rounded once to FP32), so V is complete at
-the end of the step. Each lane sums the window's columns and then its rows in
-two stages apiece, first the sums of two terms that the rows of B^T share and
-then the rows, so no stage holds more than one wide addition. F(4x4) fetches its 6x6 window in three beats and reuses
+the end of the step. F(4x4) fetches its 6x6 window in three beats and reuses
 the two columns that neighbouring tiles share, and delivers the round's 16
 positions (4 in round 2, the other groups carry +0).
 

@@ -15,7 +15,6 @@ module pnp_itx_lane
   localparam int unsigned N4 = 6;
   localparam int unsigned N2 = 4;
   localparam int unsigned SEL_ROWS = 4;
-  localparam int unsigned PAIRS = 8;
   localparam int unsigned MAG_W = FIX_V_W - 1;
   localparam int unsigned LZ_W = $clog2(MAG_W + 1);
   localparam int unsigned SIG_W = 24;
@@ -56,55 +55,20 @@ module pnp_itx_lane
     return (weight > 0) ? a : terms_neg(a);
   endfunction
 
-  // Terms of six values summed by one row of B^T. Zero weights leave their value
-  // out, so a NaN there does not spread.
-  function automatic terms_t row_terms(input terms_t [N4-1:0] terms, input int weights[N4]);
-    terms_t sum_terms;
+  // Sum six values by one row of B^T, with their special terms. Zero weights leave
+  // their value out, so a NaN there does not spread.
+  function automatic fix_v_t row_sum(input fix_v_t [N4-1:0] values, input terms_t [N4-1:0] terms,
+                                     input int weights[N4], output terms_t sum_terms);
+    fix_v_t sum;
+    sum = '0;
     sum_terms = TERMS_NONE;
     for (int k = 0; k < N4; k++) begin
       if (weights[k] != 0) begin
+        sum = sum + fix_v_t'(weights[k]) * values[k];
         sum_terms = terms_add(sum_terms, terms_weighted(terms[k], weights[k]));
       end
     end
-    return sum_terms;
-  endfunction
-
-  // Sum six values by one row of B^T
-  function automatic fix_v_t row_sum(input fix_v_t [N4-1:0] values, input int weights[N4]);
-    fix_v_t sum;
-    sum = '0;
-    for (int k = 0; k < N4; k++) begin
-      if (weights[k] != 0) begin
-        sum = sum + fix_v_t'(weights[k]) * values[k];
-      end
-    end
     return sum;
-  endfunction
-
-  // Partial sums of the F(4x4) rows of B^T, two values each
-  function automatic fix_v_t [PAIRS-1:0] pair_sums(input fix_v_t [N4-1:0] y);
-    fix_v_t [PAIRS-1:0] pair;
-    pair[0] = (y[0] <<< 2) + y[4];
-    pair[1] = (y[2] <<< 2) + y[2];
-    pair[2] = y[4] - (y[2] <<< 2);
-    pair[3] = y[3] - (y[1] <<< 2);
-    pair[4] = y[4] - y[2];
-    pair[5] = y[3] - y[1];
-    pair[6] = (y[1] <<< 2) + y[5];
-    pair[7] = (y[3] <<< 2) + y[3];
-    return pair;
-  endfunction
-
-  // Row i of B^T y from its partial sums
-  function automatic fix_v_t pair_row(input fix_v_t [PAIRS-1:0] pair, input int unsigned i);
-    case (i)
-      0: return pair[0] - pair[1];
-      1: return pair[2] + pair[3];
-      2: return pair[2] - pair[3];
-      3: return pair[4] + (pair[5] <<< 1);
-      4: return pair[4] - (pair[5] <<< 1);
-      default: return pair[6] - pair[7];
-    endcase
   endfunction
 
   // Decode stage
@@ -114,56 +78,29 @@ module pnp_itx_lane
   logic s1_wino4_r;
   logic [1:0] s1_round_r;
 
-  // Mode and round for each choice of the next three stages. The copies are kept
-  // apart in synthesis, because one register would drive some eight hundred
-  // multiplexer selects across the lane.
-  (* dont_touch = "true" *) logic [N2-1:0][N2-1:0] col2_wino2_r;
-  (* dont_touch = "true" *) logic [SEL_ROWS-1:0][N4-1:0] col_wino4_r;
-  (* dont_touch = "true" *) logic [SEL_ROWS-1:0][N4-1:0][1:0] col_round_r;
-  (* dont_touch = "true" *) logic [SEL_ROWS-1:0][N2-1:0] row2_wino2_r;
-  (* dont_touch = "true" *) logic [GROUPS-1:0] place_wino4_r;
-  (* dont_touch = "true" *) logic [GROUPS-1:0][1:0] place_round_r;
-
-  // Column pair stage
+  // Column stage
   fix_v_t [N4-1:0][N4-1:0] col4_in;
   terms_t [N4-1:0][N4-1:0] col4_in_terms;
   fix_v_t [N2-1:0][N4-1:0] col2_in;
   terms_t [N2-1:0][N4-1:0] col2_in_terms;
-  fix_v_t [N4-1:0][PAIRS-1:0] col4_pair;
-  fix_t_t [N4-1:0][PAIRS-1:0] col_pair_nxt;
-  terms_t [N4-1:0][N4-1:0] col4_terms_nxt;
-  fix_t_t [N2-1:0][N2-1:0] col2_nxt;
-  terms_t [N2-1:0][N2-1:0] col2_terms_nxt;
-  fix_t_t [N4-1:0][PAIRS-1:0] col_pair_r;
-  terms_t [N4-1:0][N4-1:0] col4_terms_r;
-  fix_t_t [N2-1:0][N2-1:0] col2_r;
-  terms_t [N2-1:0][N2-1:0] col2_terms_r;
-  logic s2_wino2_r;
-  logic s2_wino4_r;
-  logic [1:0] s2_round_r;
-
-  // Column stage
-  fix_v_t [N4-1:0][PAIRS-1:0] col_pair;
+  fix_t_t [N4-1:0][N4-1:0] col4;
+  terms_t [N4-1:0][N4-1:0] col4_terms;
+  fix_t_t [N2-1:0][N2-1:0] col2;
+  terms_t [N2-1:0][N2-1:0] col2_terms;
   fix_t_t [SEL_ROWS-1:0][N4-1:0] t_nxt;
   terms_t [SEL_ROWS-1:0][N4-1:0] tt_nxt;
   fix_t_t [SEL_ROWS-1:0][N4-1:0] t_r;
   terms_t [SEL_ROWS-1:0][N4-1:0] tt_r;
-  logic s3_wino4_r;
-  logic [1:0] s3_round_r;
-
-  // Row pair stage
-  fix_v_t [SEL_ROWS-1:0][N4-1:0] row_in;
-  fix_v_t [SEL_ROWS-1:0][PAIRS-1:0] row_pair_nxt;
-  terms_t [SEL_ROWS-1:0][N4-1:0] row4_terms_nxt;
-  fix_v_t [SEL_ROWS-1:0][N2-1:0] row2_nxt;
-  terms_t [SEL_ROWS-1:0][N2-1:0] row2_terms_nxt;
-  fix_v_t [SEL_ROWS-1:0][PAIRS-1:0] row_pair_r;
-  terms_t [SEL_ROWS-1:0][N4-1:0] row4_terms_r;
-  fix_v_t [SEL_ROWS-1:0][N2-1:0] row2_r;
-  terms_t [SEL_ROWS-1:0][N2-1:0] row2_terms_r;
+  logic s2_wino2_r;
+  logic s2_wino4_r;
+  logic [1:0] s2_round_r;
 
   // Row stage
+  fix_v_t [SEL_ROWS-1:0][N4-1:0] row_in;
   fix_v_t [SEL_ROWS-1:0][N4-1:0] row4;
+  terms_t [SEL_ROWS-1:0][N4-1:0] row4_terms;
+  fix_v_t [SEL_ROWS-1:0][N2-1:0] row2;
+  terms_t [SEL_ROWS-1:0][N2-1:0] row2_terms;
   fix_v_t [GROUPS-1:0] v_nxt;
   terms_t [GROUPS-1:0] vt_nxt;
   fix_v_t [GROUPS-1:0] v_r;
@@ -185,10 +122,9 @@ module pnp_itx_lane
         xt_r[b][j] <= terms_of(i_pixels[b][j]);
       end
     end
-    s1_wino2_r   <= i_wino2;
-    s1_wino4_r   <= i_wino4;
-    s1_round_r   <= i_round;
-    col2_wino2_r <= {(N2 * N2) {i_wino2}};
+    s1_wino2_r <= i_wino2;
+    s1_wino4_r <= i_wino4;
+    s1_round_r <= i_round;
   end
 
   // Gather each column of the window, F(2x2) columns padded with zeros
@@ -207,68 +143,44 @@ module pnp_itx_lane
     end
   end
 
-  // Take the partial sums of the F(4x4) columns, and the whole F(2x2) columns or the
-  // direct words. The sums fit the column width, so the upper bits are dropped.
+  // Sum the columns of B^T d in both tile sizes. The sums fit the column width, so
+  // the upper bits of the wider sum are dropped.
   always_comb begin
-    for (int c = 0; c < N4; c++) begin
-      col4_pair[c] = pair_sums(col4_in[c]);
-      for (int m = 0; m < PAIRS; m++) begin
-        col_pair_nxt[c][m] = fix_t_t'(col4_pair[c][m]);
-      end
-      for (int i = 0; i < N4; i++) begin
-        col4_terms_nxt[i][c] = row_terms(col4_in_terms[c], BT4[i]);
+    for (int i = 0; i < N4; i++) begin
+      for (int c = 0; c < N4; c++) begin
+        col4[i][c] = fix_t_t'(row_sum(col4_in[c], col4_in_terms[c], BT4[i], col4_terms[i][c]));
       end
     end
     for (int i = 0; i < N2; i++) begin
       for (int c = 0; c < N2; c++) begin
-        if (col2_wino2_r[i][c]) begin
-          col2_nxt[i][c] = fix_t_t'(row_sum(col2_in[c], BT2[i]));
-          col2_terms_nxt[i][c] = row_terms(col2_in_terms[c], BT2[i]);
-        end else begin
-          col2_nxt[i][c] = fix_t_t'(x_r[0][i*N2+c]);
-          col2_terms_nxt[i][c] = xt_r[0][i*N2+c];
-        end
+        col2[i][c] = fix_t_t'(row_sum(col2_in[c], col2_in_terms[c], BT2[i], col2_terms[i][c]));
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    col_pair_r <= col_pair_nxt;
-    col4_terms_r <= col4_terms_nxt;
-    col2_r <= col2_nxt;
-    col2_terms_r <= col2_terms_nxt;
-    s2_wino2_r <= s1_wino2_r;
-    s2_wino4_r <= s1_wino4_r;
-    s2_round_r <= s1_round_r;
-    col_wino4_r <= {(SEL_ROWS * N4) {s1_wino4_r}};
-    col_round_r <= {(SEL_ROWS * N4) {s1_round_r}};
-  end
-
-  // Finish the rows of B^T d that the round uses, or pass the F(2x2) and direct words
+  // Keep the rows that the round uses, or pass the words through in direct modes
   always_comb begin
-    for (int c = 0; c < N4; c++) begin
-      for (int m = 0; m < PAIRS; m++) begin
-        col_pair[c][m] = fix_v_t'(col_pair_r[c][m]);
-      end
-    end
     for (int s = 0; s < SEL_ROWS; s++) begin
       for (int c = 0; c < N4; c++) begin
-        if (col_wino4_r[s][c]) begin
-          t_nxt[s][c]  = fix_t_t'(pair_row(col_pair[c], ROUND_ROWS[0][s]));
-          tt_nxt[s][c] = col4_terms_r[ROUND_ROWS[0][s]][c];
-          if (col_round_r[s][c] == 2'd1) begin
-            t_nxt[s][c]  = fix_t_t'(pair_row(col_pair[c], ROUND_ROWS[1][s]));
-            tt_nxt[s][c] = col4_terms_r[ROUND_ROWS[1][s]][c];
-          end else if (col_round_r[s][c] == 2'd2) begin
-            t_nxt[s][c]  = fix_t_t'(pair_row(col_pair[c], ROUND_ROWS[2][s]));
-            tt_nxt[s][c] = col4_terms_r[ROUND_ROWS[2][s]][c];
+        if (s1_wino4_r) begin
+          t_nxt[s][c]  = col4[ROUND_ROWS[0][s]][c];
+          tt_nxt[s][c] = col4_terms[ROUND_ROWS[0][s]][c];
+          if (s1_round_r == 2'd1) begin
+            t_nxt[s][c]  = col4[ROUND_ROWS[1][s]][c];
+            tt_nxt[s][c] = col4_terms[ROUND_ROWS[1][s]][c];
+          end else if (s1_round_r == 2'd2) begin
+            t_nxt[s][c]  = col4[ROUND_ROWS[2][s]][c];
+            tt_nxt[s][c] = col4_terms[ROUND_ROWS[2][s]][c];
           end
         end else if (c >= N2) begin
           t_nxt[s][c]  = '0;
           tt_nxt[s][c] = TERMS_NONE;
+        end else if (s1_wino2_r) begin
+          t_nxt[s][c]  = col2[s][c];
+          tt_nxt[s][c] = col2_terms[s][c];
         end else begin
-          t_nxt[s][c]  = col2_r[s][c];
-          tt_nxt[s][c] = col2_terms_r[s][c];
+          t_nxt[s][c]  = fix_t_t'(x_r[0][s*N2+c]);
+          tt_nxt[s][c] = xt_r[0][s*N2+c];
         end
       end
     end
@@ -277,64 +189,45 @@ module pnp_itx_lane
   always_ff @(posedge i_clk) begin
     t_r <= t_nxt;
     tt_r <= tt_nxt;
-    s3_wino4_r <= s2_wino4_r;
-    s3_round_r <= s2_round_r;
-    row2_wino2_r <= {(SEL_ROWS * N2) {s2_wino2_r}};
+    s2_wino2_r <= s1_wino2_r;
+    s2_wino4_r <= s1_wino4_r;
+    s2_round_r <= s1_round_r;
   end
 
-  // Take the partial sums of the F(4x4) rows of (B^T d) B, and the whole F(2x2) rows
-  // or the direct words
+  // Sum the rows of (B^T d) B
   always_comb begin
     for (int s = 0; s < SEL_ROWS; s++) begin
       for (int l = 0; l < N4; l++) begin
         row_in[s][l] = fix_v_t'(t_r[s][l]);
       end
-      row_pair_nxt[s] = pair_sums(row_in[s]);
       for (int j = 0; j < N4; j++) begin
-        row4_terms_nxt[s][j] = row_terms(tt_r[s], BT4[j]);
+        row4[s][j] = row_sum(row_in[s], tt_r[s], BT4[j], row4_terms[s][j]);
       end
       for (int j = 0; j < N2; j++) begin
-        if (row2_wino2_r[s][j]) begin
-          row2_nxt[s][j] = row_sum(row_in[s], BT2[j]);
-          row2_terms_nxt[s][j] = row_terms(tt_r[s], BT2[j]);
-        end else begin
-          row2_nxt[s][j] = row_in[s][j];
-          row2_terms_nxt[s][j] = tt_r[s][j];
-        end
+        row2[s][j] = row_sum(row_in[s], tt_r[s], BT2[j], row2_terms[s][j]);
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    row_pair_r <= row_pair_nxt;
-    row4_terms_r <= row4_terms_nxt;
-    row2_r <= row2_nxt;
-    row2_terms_r <= row2_terms_nxt;
-    place_wino4_r <= {GROUPS{s3_wino4_r}};
-    place_round_r <= {GROUPS{s3_round_r}};
-  end
-
-  // Finish the F(4x4) rows and place each position of the round in its group. Groups
-  // past position 35 in round 2 carry +0.
+  // Place each position of the round in its group. Groups past position 35 in round 2
+  // carry +0.
   always_comb begin
-    for (int s = 0; s < SEL_ROWS; s++) begin
-      for (int j = 0; j < N4; j++) begin
-        row4[s][j] = pair_row(row_pair_r[s], j);
-      end
-    end
     for (int p = 0; p < GROUPS; p++) begin
-      if (place_wino4_r[p]) begin
+      if (s2_wino4_r) begin
         v_nxt[p]  = '0;
         vt_nxt[p] = '{nan: 1'b0, pinf: 1'b0, ninf: 1'b0, zneg: 1'b0, zpos: 1'b1};
         for (int round = 0; round < 3; round++) begin
-          if (place_round_r[p] == 2'(round) && p + GROUPS * round < N4 * N4) begin
-            v_nxt[p] = row4[(p+GROUPS*round)/N4-ROUND_ROWS[round][0]][(p+GROUPS*round)%N4];
-            vt_nxt[p] = row4_terms_r[(p+GROUPS*round)/N4-ROUND_ROWS[round][0]][(p+GROUPS*round)%N4];
+          if (s2_round_r == 2'(round) && p + GROUPS * round < N4 * N4) begin
+            v_nxt[p]  = row4[(p+GROUPS*round)/N4-ROUND_ROWS[round][0]][(p+GROUPS*round)%N4];
+            vt_nxt[p] = row4_terms[(p+GROUPS*round)/N4-ROUND_ROWS[round][0]][(p+GROUPS*round)%N4];
           end
         end
+      end else if (s2_wino2_r) begin
+        v_nxt[p]  = row2[p/N2][p%N2];
+        vt_nxt[p] = row2_terms[p/N2][p%N2];
       end else begin
-        v_nxt[p]  = row2_r[p/N2][p%N2];
-        vt_nxt[p] = row2_terms_r[p/N2][p%N2];
+        v_nxt[p]  = fix_v_t'(t_r[p/N2][p%N2]);
+        vt_nxt[p] = tt_r[p/N2][p%N2];
       end
     end
   end

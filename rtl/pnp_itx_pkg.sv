@@ -11,7 +11,7 @@ package pnp_itx_pkg;
   // FP16 lanes handled per cycle, and the registers of one lane's pipeline
   localparam int unsigned FP_PAIR_LANES = 2;
   localparam int unsigned FP_PAIRS = LANES / FP_PAIR_LANES;
-  localparam int unsigned FP_LANE_LAT = 6;
+  localparam int unsigned FP_LANE_LAT = 4;
 
   // Cycles from a complete FP16 window to its V
   localparam int unsigned FP_WIN_LAT = 1 + FP_PAIRS + FP_LANE_LAT;

@@ -763,11 +763,7 @@ module tb_pnp_itx;
     mix = $test$plusargs("mix");
     reset_mid = $test$plusargs("reset_mid");
     rate_check = $test$plusargs("rate");
-    // Fill and drain allowance of a task: 7 cycles of fetch and hand-over beside the FP16
-    // pipeline, whose latency counts as it is built
-    if (!$value$plusargs("rate_slack=%d", rate_slack)) begin
-      rate_slack = 7 + int'(pnp_itx_pkg::FP_WIN_LAT);
-    end
+    if (!$value$plusargs("rate_slack=%d", rate_slack)) rate_slack = 16;
     reads_exact = (test == "rate") || $test$plusargs("rate");
     lanes_n = LANES;
     groups_n = GROUPS;
