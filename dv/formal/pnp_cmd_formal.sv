@@ -312,6 +312,12 @@ module pnp_cmd_formal
       assert (u_props.irq_enable_r == u_dut.irq_enable_r);
       assert (ring_mask == '0 || ring_mask == full_mask);
 
+      // Registered copies that drive the ports
+      assert (u_dut.cons_idx_out_r == u_dut.cons_idx_r);
+      assert (u_dut.irq_done_r == ((u_dut.irq_status_r[0] && u_dut.irq_enable_r[0]) ||
+                                   (u_dut.irq_status_r[2] && u_dut.irq_enable_r[2])));
+      assert (u_dut.irq_error_r == (u_dut.irq_status_r[1] && u_dut.irq_enable_r[1]));
+
       // Indices stay inside the ring
       assert ((cons_idx & ~ring_mask) == '0 && (u_dut.fetch_idx_r & ~ring_mask) == '0);
       assert ((u_dut.buf_idx_r & ~ring_mask) == '0 && (u_dut.err_index_r & ~ring_mask) == '0);
