@@ -1,5 +1,8 @@
 # Tool commands of the flow. Everything that names a vendor tool lives here.
 
+# Commands that the CI steps call through the variables below
+FLOW_CI_TOOLS = poppy gatesyn
+
 # Simulator: compile and run one testbench. $(1) file list, $(2) top, $(3) seed,
 # $(4) module started from a random two-state value, $(5) plusargs.
 SIM_CMD = poppy sim -f {filelist} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut} {args}
