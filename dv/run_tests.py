@@ -100,10 +100,44 @@ def wall_limit(case, rate=SIM_RATE, floor=LIMIT_FLOOR, unbudgeted=LIMIT_UNBUDGET
     return max(floor, floor + cycles / rate)
 
 
+def run_limited(cmd, cwd, timeout):
+    """Run cmd in a session of its own, stopped after timeout seconds.
+
+    Returns (exit status, or None when the limit was hit, output, processor
+    seconds). The processor time counts every thread and every child that the
+    command waited for, so it stays near the run time on an idle machine
+    whatever the load."""
+    proc = subprocess.Popen(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True, errors="replace", start_new_session=True)
+    lock = threading.Lock()
+    state = {"done": False, "hit": False}
+
+    # Stop the whole session, so that a limit hit stops the simulator's children too
+    def stop():
+        with lock:
+            if not state["done"]:
+                state["hit"] = True
+                with contextlib.suppress(ProcessLookupError):
+                    os.killpg(proc.pid, signal.SIGKILL)
+
+    timer = threading.Timer(timeout, stop)
+    timer.daemon = True
+    timer.start()
+    text = proc.stdout.read()
+    proc.stdout.close()
+    _, status, usage = os.wait4(proc.pid, 0)
+    with lock:
+        state["done"] = True
+    timer.cancel()
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    return (None if state["hit"] else proc.returncode), text, usage.ru_utime + usage.ru_stime
+
+
 def run_case(case, template, outdir, timeout, budget=None, stop=None):
     """Run one case in a slot of the budget; timeout is its wall-clock limit in seconds.
 
-    Returns (name, ok, seconds, log), or None when stop was set before a slot came free."""
+    Returns (name, ok, seconds, log, processor seconds), or None when stop was
+    set before a slot came free."""
     name, flist, top, dut, seed, args = case
     cmd = template.format(filelist=flist, top=top, seed=seed, dut=dut, args=args)
     log = os.path.join(outdir, name + ".log")
@@ -111,22 +145,14 @@ def run_case(case, template, outdir, timeout, budget=None, stop=None):
         if stop is not None and stop.is_set():
             return None
         start = time.time()
-        # Run in a session of its own, so that a limit hit stops the simulator's children too
-        proc = subprocess.Popen(shlex.split(cmd), cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, errors="replace", start_new_session=True)
-        try:
-            text, _ = proc.communicate(timeout=timeout)
-            code = proc.returncode
-        except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, signal.SIGKILL)
-            text, _ = proc.communicate()
-            text += f"\nwall-clock limit of {timeout:.0f} s hit\n"
-            code = -1
+        code, text, cpu = run_limited(shlex.split(cmd), ROOT, timeout)
         secs = time.time() - start
+    if code is None:
+        text += f"\nwall-clock limit of {timeout:.0f} s hit\n"
     with open(log, "w") as handle:
         handle.write(cmd + "\n" + text)
     ok = code == 0 and PASS_MARK in text and not any(m in text for m in FAIL_MARKS)
-    return name, ok, secs, log
+    return name, ok, secs, log, cpu
 
 
 def expected_seconds(case, last):
@@ -189,6 +215,7 @@ def main():
         cases.sort(key=lambda c: -expected_seconds(c, last))
     times = dict(last)
     ran = {}
+    used = {}
     passed = failed = xfail = xpass = 0
     stop = threading.Event()
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
@@ -197,8 +224,9 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             if future.cancelled() or future.result() is None:
                 continue
-            name, ok, secs, log = future.result()
+            name, ok, secs, log, cpu = future.result()
             times[name] = ran[name] = secs
+            used[name] = cpu
             base = name.rsplit(".s", 1)[0]
             if base in known:
                 state = "XPASS" if ok else "XFAIL"
@@ -213,7 +241,7 @@ def main():
                 with open(log) as handle:
                     hit = "wall-clock limit of" in handle.read()[-200:]
                 note = f"  {'wall-clock limit hit, ' if hit else ''}log: {os.path.relpath(log, ROOT)}"
-            print(f"{state:5} {name} ({secs:.0f} s){note}", flush=True)
+            print(f"{state:5} {name} ({secs:.0f} s, {cpu:.0f} s of processor time){note}", flush=True)
             if opts.stop_on_fail and failed and not stop.is_set():
                 stop.set()
                 for other in futures:
@@ -233,14 +261,21 @@ def main():
     if skipped:
         print(f"stopped after the first failure: {skipped} cases not run")
 
-    # List the slowest cases with their limits
+    # List the slowest cases with their limits. The processor time stands for
+    # the run time on an idle machine, against which the limit's margin is given.
     slowest = sorted(ran.items(), key=lambda item: -item[1])[:opts.slowest]
     if slowest:
         by_name = {c[0]: c for c in cases}
-        print(f"slowest {len(slowest)} cases:")
+        print(f"slowest {len(slowest)} cases (run time, processor time, limit):")
         for name, secs in slowest:
             limit = opts.timeout or wall_limit(by_name[name])
-            print(f"  {secs:6.0f} s  {name}  (limit {limit:.0f} s)")
+            cpu = used[name]
+            margin = f", {limit / cpu:.0f} times the processor time" if cpu >= 1 else ""
+            print(f"  {secs:6.0f} s  {cpu:6.0f} s  {name}  (limit {limit:.0f} s{margin})")
+    if used:
+        total = sum(used.values())
+        print(f"test: {total:.0f} s of processor time in {len(used)} cases, "
+              f"{total / budget.count:.0f} s on {budget.count} idle processors")
     print(f"known failing: {xfail} still failing, {xpass} now passing")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or not beside_ok else 0

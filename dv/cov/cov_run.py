@@ -287,7 +287,7 @@ def main():
         template = (f"{binary} {RUN_FLAGS} +verilator+seed+{{seed}} "
                     f"+verilator+coverage+file+{dat} {{args}}")
         limit = opts.timeout or run_tests.wall_limit(case, COV_RATE, COV_FLOOR)
-        _, ok, secs, log = run_tests.run_case(case, template, logdir, limit)
+        _, ok, secs, log, cpu = run_tests.run_case(case, template, logdir, limit)
         if ok and not os.path.exists(dat):
             ok = False
         with lock:
@@ -299,7 +299,8 @@ def main():
                 state = "XFAIL" if base in known else "FAIL"
                 if base not in known:
                     problems.append(f"{name} failed under coverage: {os.path.relpath(log, ROOT)}")
-        say(f"{state:5} {name} ({secs:.0f} s)" + ("" if ok else f"  log: {os.path.relpath(log, ROOT)}"))
+        say(f"{state:5} {name} ({secs:.0f} s, {cpu:.0f} s of processor time)"
+            + ("" if ok else f"  log: {os.path.relpath(log, ROOT)}"))
 
     def build_one(key, jobs):
         binary, secs, log = build(key, outdir, jobs, opts.reuse)
