@@ -9,7 +9,16 @@ PYTHON ?= python3
 # Extra targets of the testbenches (measurements, unit runs)
 -include $(wildcard dv/*/*.mk)
 
-.PHONY: lint test elab cases model-check mutants clean
+.PHONY: lint test elab cases model-check mutants clean tools-check
+
+# Commands that the CI steps call, the flow's own among them
+CI_TOOLS := $(PYTHON) make c++ perl verilator verilator_coverage slang sby yosys yosys-smtbmc bitwuzla \
+	$(FLOW_CI_TOOLS)
+
+tools-check:
+	@missing=; for tool in $(CI_TOOLS); do command -v $$tool > /dev/null || missing="$$missing $$tool"; done; \
+	if [ -n "$$missing" ]; then echo "tools: not installed:$$missing"; exit 1; fi; \
+	echo "tools: every command found: $(CI_TOOLS)"
 
 lint:
 	@echo "lint: verilator -Wall on $(SHIP_F)"

@@ -108,13 +108,18 @@ make pnr      # layout of each unit, with `make equiv` for netlist equivalence (
 make gls      # netlist simulation after make synth: reset from X and one top-level case (outside CI)
 ```
 
-`make test` is the test command; `.ci/run` installs the Python packages and
-runs `make lint`, `make elab`, `make test`, `make formal`, `make coverage`
-and `make mutants`. Which tool runs each step is in `tools/README.rst`. The Python packages are listed
-in `dv/model/requirements.txt`.
+`make test` is the test command. `.ci/run` installs the system packages of
+make, the C++ compiler, Perl, awk and sed where one is missing, and the
+Python packages of `dv/model/requirements.txt`. It checks that every command
+of the steps is installed (`make tools-check`), generates the cases, and runs
+`make lint`, `make elab`, `make test`, `make formal`, `make coverage` and
+`make mutants`. Which tool runs each step is in `tools/README.rst`. To try a
+clean clone as CI sees it, run it with an empty environment, for example
+`env -i PATH="$PATH" TERM=dumb .ci/run`. Without `HOME` it uses `build/home`.
 
-After lint, `.ci/run` starts coverage, the proofs and the mutants beside
-`make test`. All of them draw on one budget of processor slots, as many as
+After generating the cases, `.ci/run` starts lint, synthesis lint,
+coverage, the proofs and the mutants beside `make test`. All of them draw on
+one budget of processor slots, as many as
 `nproc` reports. Every simulation, proof and model check holds one slot
 while it runs, and a Verilator build holds one slot for each compiler job
 it starts. The budget is a folder of lock files, `build/slots` in the
@@ -131,15 +136,22 @@ export PNP_SLOTS=$PWD/build/slots
 The hang check of a top-level case is the testbench's cycle watchdog, and
 each wait of a case's script fails at its own cycle limit. The wall-clock
 limit only stops a stalled simulator. It is 600 s plus the sum of the
-script's wait limits at 250 cycles a second. In a run of `.ci/run` on a
-busy 8-processor machine (load average 30 to 100), the simulator ran the
-long `tb_top` cases at 320 to 1,140 cycles a second, their budgets were 5
-to 29 times their cycle counts, and each limit was at least 13 times the
-case's run time. A unit testbench has a fixed
+script's wait limits at 250 cycles a second. A unit testbench has a fixed
 limit of 1,800 s. A case that hits its limit fails, and its line says so.
-`make test` ends with its ten slowest cases and their limits, and
-`dv/tests/tests.list` says which top-level cases are long and why they
-need their size.
+In a run of `.ci/run` on the shared 8-processor machine at load average 35
+to 47, the simulator ran the long `tb_top` cases at 470 to 3,590 cycles a
+second, their budgets were 3.4 to 23 times their cycle counts, and each
+limit was at least 30 times the case's run time. A proof's limit is four
+times the longest run time measured for its task (`dv/formal/limits.list`),
+and at least 1,200 s.
+
+`make test` ends with its ten slowest cases, each with its run time, its
+processor time and its limit, and with the processor time of all its
+cases. `dv/tests/tests.list` says which top-level cases are long and why
+they need their size. `.ci/run` closes with its run time, the load
+average and the processor time of all its steps. That processor time over
+the processor count is the least time that the run can take on an idle
+machine.
 
 ## Layout
 
