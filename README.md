@@ -138,12 +138,8 @@ each wait of a case's script fails at its own cycle limit. The wall-clock
 limit only stops a stalled simulator. It is 600 s plus the sum of the
 script's wait limits at 250 cycles a second. A unit testbench has a fixed
 limit of 1,800 s. A case that hits its limit fails, and its line says so.
-In a run of `.ci/run` on the shared 8-processor machine at load average 35
-to 47, the simulator ran the long `tb_top` cases at 470 to 3,590 cycles a
-second, their budgets were 3.4 to 23 times their cycle counts, and each
-limit was at least 30 times the case's run time. A proof's limit is four
-times the longest run time measured for its task (`dv/formal/limits.list`),
-and at least 1,200 s.
+A proof's limit is four times the longest run time measured for its task
+(`dv/formal/limits.list`), and at least 1,200 s.
 
 `make test` ends with its ten slowest cases, each with its run time, its
 processor time and its limit, and with the processor time of all its
@@ -152,6 +148,16 @@ they need their size. `.ci/run` closes with its run time, the load
 average and the processor time of all its steps. That processor time over
 the processor count is the least time that the run can take on an idle
 machine.
+
+A run of `.ci/run` on a clean clone with an empty environment, on the
+shared 8-processor machine at load average 34 to 64, passed every step in
+5,444 s (91 minutes). Its processes used about 15,100 s of processor time,
+read from the process tree while it ran, so it needs at least 1,890 s
+(32 minutes) on 8 idle processors. Coverage took 7,082 s of that. The ten
+top-level cases of over 50,000 cycles ran at 520 to 3,590 cycles a second,
+their budgets were 3.4 to 7 times their cycle counts, and every top-level
+limit was at least 17 times the case's run time. The longest unit case took
+45 s against its 1,800 s limit, and the longest proof 203 s.
 
 ## Layout
 
