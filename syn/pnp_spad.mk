@@ -12,3 +12,7 @@ export IO_CONSTRAINTS = $(dir $(DESIGN_CONFIG))pnp_spad_pins.tcl
 # channels at 55%, so the channels are widened.
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 0.7
+
+# Repair hold with a wider margin. The routed wires took up to 7 ps from the
+# hold slack of register paths into the macros at the fast corner.
+export HOLD_SLACK_MARGIN = 20
