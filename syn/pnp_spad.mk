@@ -13,6 +13,7 @@ export IO_CONSTRAINTS = $(dir $(DESIGN_CONFIG))pnp_spad_pins.tcl
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 0.7
 
-# Repair hold with a wider margin. The routed wires took up to 7 ps from the
-# hold slack of register paths into the macros at the fast corner.
-export HOLD_SLACK_MARGIN = 20
+# Repair hold with a wide margin. Register paths into the macros, whose
+# Liberty gives a 50 ps hold time at both corners, lost up to 16 ps of hold
+# slack at the fast corner between global and detailed routing.
+export HOLD_SLACK_MARGIN = 50
