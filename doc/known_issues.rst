@@ -75,7 +75,7 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Unit synthesis (``make synth-units``)
      - each unit alone has positive slack in its last run: cmd 15.2 ps, dma 12.8 ps, seq 10.9 ps (46,848 cells), itx 5.0 ps, ktx 15.0 ps, mac 13.5 ps, acc 30.8 ps, vpu 13.3 ps, and the FP library's adder 21.6 ps and rounding stage 13.0 ps. The FP library's multiplier was not run alone again after its first stage was split. These margins are thin and listed so that later changes watch them; the synthesis tool spends spare time on area, so its slack is always near zero, and the same RTL gave between +1.8 and +45 ps for the post-processing in different runs.
    * - Layout (``make pnr``)
-     - cmd, itx, seq, ktx, mac and acc route with no router DRC violation and positive setup and hold slack at both corners. The accumulator (422,049 cells after synthesis, 160 macros, 51% utilization at the finish) has setup 80.9 ps and hold 7.4 ps at the slow corner, setup 893.6 ps and hold 5.6 ps at the fast corner, after 26 minutes and 7.2 GB, and ``make equiv`` proves its routed netlist equal to the RTL. The MAC array was not laid out whole: scaled from the accumulator it would take about an hour and 16 GB, and the module has no parameter for a smaller array, so one position group (``pnp_mac_group``, one of 16, 61,558 cells) was laid out instead and passes (setup 246.9 ps and hold 27.9 ps at the slow corner, 1,333.5 ps and 14.0 ps at the fast corner) with its equivalence proved. Alone, the group gives its control inputs the ordinary port budget, so the nets that fan out from the array's control to all 16 groups are not timed by that layout. The itx and ktx layouts predate the FP16 datapath and were not rerun. The DMA's 1,141 router violations lay on M4 at the pin edges of its 13 register files, where the router entered a pin by a via from M5: the via's M4 cover ends 0.065 um from the macro's wide M4 blockage, which needs 0.072 um. The power straps were not the cause, because a run with the register files on the track grid and their pin edges 2.5 um from the nearest strap pair still had 2,624 violations after five router passes, and those listed lay at the pin edges (the run was stopped there). The placement in ``syn/pnp_dma_macros.tcl`` therefore also keeps M5 off each pin column, so every pin is entered on M4 from outside the macro. Its first ``make pnr`` run (RTL of main before the DMA's registered outputs) routed with 18 violations, all between the M1 to M3 blockages of back-to-back register files 0.008 um apart, and met timing: setup 249.4 ps and hold 27.3 ps at the slow corner, setup 1,136.3 ps and hold 10.2 ps at the fast corner, 91,767 cells, 50% utilization, 12 minutes and 1.5 GB. The register files now stand 0.248 um apart, and that run has not been made, so the DMA still fails ``make pnr`` and ``make equiv`` was not run on it. The scratchpad has a full-size floorplan (``syn/pnp_spad.mk``, ``syn/pnp_spad_macros.tcl``): 55% utilization on a core 0.7 times as high as wide, with the macros of each RAM in a spine of two columns and equal channels of rows between the spines. It was synthesized (74,724 cells, 452,382 um2 with 288 macros, slack +343 ps) but its layout was stopped at the flow's first step, for lack of a free layout slot on the shared machine. The module's parameters ``LINES`` and ``WBUF_WORDS`` (lines of a bank and words of a weight-buffer half, full size by default) allow a reduced layout from the same RTL, which has not been run. vpu was not laid out, and the design was not laid out whole.
+     - cmd, itx, seq, ktx, mac and acc route with no router DRC violation and positive setup and hold slack at both corners. The accumulator (422,049 cells after synthesis, 160 macros, 51% utilization at the finish) has setup 80.9 ps and hold 7.4 ps at the slow corner, setup 893.6 ps and hold 5.6 ps at the fast corner, after 26 minutes and 7.2 GB, and ``make equiv`` proves its routed netlist equal to the RTL. The MAC array was not laid out whole: scaled from the accumulator it would take about an hour and 16 GB, and the module has no parameter for a smaller array, so one position group (``pnp_mac_group``, one of 16, 61,558 cells) was laid out instead and passes (setup 246.9 ps and hold 27.9 ps at the slow corner, 1,333.5 ps and 14.0 ps at the fast corner) with its equivalence proved. Alone, the group gives its control inputs the ordinary port budget, so the nets that fan out from the array's control to all 16 groups are not timed by that layout. The itx and ktx layouts predate the FP16 datapath and were not rerun. The DMA's router violations lay on M4 at the pin edges of its 13 register files, where the router entered a pin by a via from M5: the via's M4 cover ends 0.065 um from the macro's wide M4 blockage, which needs 0.072 um. The power straps were not the cause, because a run with the register files on the track grid and their pin edges 2.5 um from the nearest strap pair still had 2,624 violations after five router passes, and those listed lay at the pin edges (the run was stopped there). The placement in ``syn/pnp_dma_macros.tcl`` therefore keeps M5 off each pin column, so every pin is entered on M4 from outside the macro, and it stands back-to-back register files 0.248 um apart, because at 0.008 um their M1 to M3 blockages gave the last 18 violations. With both, the router's passes go from 6,708 violations to none, and the DMA passes ``make pnr`` on the final RTL (82,141 cells after synthesis, 105,619 after layout, 50% utilization): setup 271.8 ps and hold 10.8 ps at the slow corner, setup 1,128.1 ps and hold 11.6 ps at the fast corner, in 5 minutes and 1.7 GB, and ``make equiv`` proves its routed netlist equal to the RTL. The scratchpad is laid out at a quarter of its size (``LINES`` 1024 and ``WBUF_WORDS`` 1024 in ``syn/pnp_spad.mk``, 88 macros in place of 328), from the same RTL, constraints and layout settings, because the full size did not route. Its run (a die of 1,099 by 770 um at 55% utilization, with the pin placer's clock pin at a corner) stopped in global routing with 9.4% of the die over capacity, up to 225% at the pin edge of a bank's spine. Each bank is 16 macros in 8 rows, so 2,048 read-data pins stand on the pin edges of its spine, and each channel between spines meets the pin edges of two banks, about twice what the vertical tracks of an 18 um channel carry. Its clock tree was also 990 ps deep at the slow corner and 598 ps at the fast one. The layout gives the port clock the slow corner's latency at both, so hold repair put 55,574 buffers on the output paths and left setup at -388.7 ps and hold at -184.4 ps after the clock tree. By estimate, channels twice as wide need a core about 1.5 mm wide, which deepens the clock tree further, so the full size was not run again. The reduced layout uses 45% utilization, has the clock pin in the middle of the top edge (``syn/pnp_spad_pins.tcl``) and repairs hold with a 50 ps margin, because the macros' Liberty gives a 50 ps hold time at both corners and detailed routing took up to 16 ps of hold slack from the register paths into them (two runs with 5 and 20 ps margins failed hold at the fast corner by 2.2 and 3.7 ps). It passes ``make pnr`` (55,707 cells after synthesis, 136,620 after layout, 47% utilization on a die of 627 by 440 um): setup 48.8 ps and hold 19.0 ps at the slow corner, setup 643.1 ps and hold 19.3 ps at the fast corner, in 15 minutes and 3.8 GB, and ``make equiv`` proves its routed netlist equal to the RTL at the same parameters. vpu was not laid out, and the design was not laid out whole.
    * - Netlist simulation
      - ``make gls`` runs the netlist of ``make synth`` from X: with reset held for one edge, every control output is known in the 1,000 cycles after it, and ``direct3x3_s1_pad1`` passes on the netlist in about two minutes. Only that one top-level case runs, and cell timing is not simulated. Synthesis turns about 2,000 register bits into constants because their value can never change, and for a bit without a reset it takes that constant as the power-up value, so those bits never start from X in the netlist run.
    * - Macro timing

@@ -82,6 +82,13 @@ as one of its 16 position groups), two of them (itx, ktx) before the FP16
 datapath was added. `make gls` runs the synthesized netlist from X through
 reset and one top-level case.
 
+The scratchpad is laid out at a quarter of its size, with `LINES` 1024 and
+`WBUF_WORDS` 1024 set in `syn/pnp_spad.mk` (88 macros in place of 328), from
+the same RTL, constraints and layout settings as the full size. At full size
+the global route ended with about a tenth of the die over capacity, in the
+channels where the read-data pins of two banks of 16 macros meet, so the full
+size was not laid out to the end. `doc/known_issues.rst` gives the figures.
+
 ## Documents
 
 - `doc/interface.rst`: everything seen at the ports and registers, the
