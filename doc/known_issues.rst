@@ -67,17 +67,17 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Item
      - State
    * - Full-size synthesis (``make synth``)
-     - misses 400 MHz by 133 ps at the slow corner, after two rounds of RTL fixes (from -177 and then -170 ps). Each unit is synthesized apart, because a flat run of the full design did not fit the machine's 24 GiB, and the whole design is timed across the unit borders, in about 5 minutes and 5.5 GB: 2,539,118 cells and 834,009 um2. The worst path of the whole is in the post-processing's FP32 multiplier, from the exponent of its second stage into the product of its third (``u_scale.s2_exp_r`` to ``s3_prod_r``); it meets the clock in the unit's own run and is about 150 ps harsher with the full design's wire estimate. Repeated runs of nearly the same RTL gave -115 to -140 ps, because each unit's build trades spare time for area differently. Border paths that still fail: the reset-gated outputs ``o_apb_pready``, ``o_axi_arvalid``, ``o_axi_awvalid`` and ``o_axi_wvalid`` (-7.5 ps; the specification holds them low while ``i_rst_n`` is low, so each is ANDed with the reset, and the unit border places that gate behind the unit's reset tree, while the whole path from ``i_rst_n`` has +277 ps), the sequencer's inputs ``i_load_done_slot``, ``i_store_read_done_valid`` and ``i_step_ready`` and the scratchpad's ``i_dmw_addr`` (-4.9 ps each), and the accumulator's ``o_drain`` (-0.5 ps). No clock was relaxed and no exception added.
+     - misses 400 MHz at the slow corner, by 121 ps in the timing of the whole design. Two runs of ``make synth`` on the final RTL, each in an empty build folder, both gave a whole-design slack of -121 ps, 2,590,000 cells and 841,515 um2, and their estimate, cell and border reports are the same, byte for byte, so the spread between the runs is 0 ps. The second run could not write its netlist, because the machine's disk was full, so ``make synth`` stopped there with an error and without its summary; its figures come from its log and reports. Each run took about 5 minutes and 5.7 to 6.0 GB, with the nine units synthesized apart and the whole design timed across the unit borders. Synthesis aims at 94% of the period, and every slack here is read against the full 2,500 ps. The worst path of the whole-design timing in both runs lies in the FP16 post-processing lanes, in the first stage of the leaky slope's FP32 multiplier (``u_vpu/g_fp_lane[7].u_fp_lane.leaky_r`` to ``u_leaky.s1_part_r``); it has +151.8 ps in the post-processing's own estimate. Synthesis names only the worst path of that timing, so its number of failing endpoints is not known. Every path that the layout estimate lists (134, the latest of each kind in each unit and across the borders) meets the clock; against each unit's own unused share of the period (see the next entry) the closest is the command processor's ``o_ring_mask`` into the sequencer, with +12.4 ps. The RTL before these changes missed by 129 ps without the aim, with the worst path in the FP16 input transform's lanes (``x_r`` to ``t_r``) and the command processor's ``o_apb_pslverr`` and ``o_cons_idx`` at -5 ps. A split of those lanes' sums into two more stages made the whole design miss by 327 ps, because synthesis built the new row stage's 48-bit sum as a ripple chain, and was taken back, so the lanes have their four stages again. The command processor's interrupt lines, PSLVERR and consumer index port now come from registers of their own, the kernel transform clears its running weight sums as a sum's first pass enters, off the adders, and the post-processing gates its INT8 residual a stage before the add and keeps a copy of the FP16 residual scale and leaky slope in each lane. No clock was relaxed and no exception added.
    * - Per unit in the full-size run
-     - cells, area in um2 and worst slack in ps, including the paths that cross the unit's ports: cmd 6,408, 907, +3.4; dma 68,926, 13,817, +8.9; spad 75,832, 452,565, +3.6; seq 45,008, 6,858, +4.6; itx 191,768, 25,990, +11.9; ktx 311,877, 41,662, +12.1; mac 995,320, 134,106, +57.2; acc 413,905, 95,324, -0.5; vpu 430,073, 62,781, +17.8.
+     - cells, area in um2 and worst slack in ps of the estimate, including the paths that cross the unit's ports, in the first final run (the second run's reports are the same), with the slack as ``make synth`` prints it, the estimate's slack plus 150 ps: cmd 6,505, 916, +108.6; dma 82,530, 15,698, +119.8; spad 75,761, 452,568, +131.8; seq 45,874, 6,977, +139.0; itx 189,105, 25,717, +101.7; ktx 311,910, 41,690, +137.8; mac 1,003,894, 134,526, +94.9; acc 423,087, 97,481, +126.1; vpu 451,327, 65,942, +151.8. The script adds the aim's 6% of the period to every slack of the estimate, which is right for a flat build, where the estimate leaves 150 ps of the period unused. With the units built apart the estimate leaves each unit a smaller share unused (13.3 ps for vpu to 129.7 ps for mac, 19.2 ps at the top), so the printed slacks are 20 to 137 ps too high. Against each unit's own share the worst slacks are cmd +37.2, dma +18.5, spad +17.1, seq +69.7, itx +27.5, ktx +63.3, mac +74.6, acc +78.8, vpu +15.1 and +12.4 ps at the top, so no path of the estimate fails either way. The script was not changed to read each unit's share.
    * - Post-processing FP stages
-     - every FP32 multiplier of the FP16 lanes, and every FP32 adder of the FP16 lanes and of the FP16 pooling, now normalizes in one stage and rounds in the next, which takes the worst path of the full-size run above (normalize and round of the multiplier's third stage) apart. Alone, with the unit port budget on the inputs, the adders' normalize-and-round stage was nearly as slow as the multiplier's (-134 against -156 ps before buffering in the FP16 lane), so the post-processing's adders were split too; the accumulator keeps its one-stage adders. The INT8 lanes split the residual add from its saturation and wait at the end, the multiplier setting of the INT8 lanes has one copy per pixel, and the lanes of both formats take 19 cycles. ``make synth`` has not been run on this RTL yet, and the whole-design slack with the split is not known. Alone (``make synth-units``), before and after: FP16 lane 9,750 cells, 1,312 um2, +9.7 ps and 10,082 cells, 1,388 um2, +3.0 ps; FP16 pooling 37,092 cells, 4,933 um2, +1.6 ps and 39,218 cells, 5,319 um2, +5.1 ps; INT8 lane 6,758 cells, 996 um2, +5.6 ps and 6,861 cells, 1,017 um2, +0.6 ps; FP32 multiplier 2,631 cells, 341 um2, +15.0 ps and 2,669 cells, 354 um2, +11.5 ps. The worst paths after the split start at a budgeted input port, except in the pooling, where it is the adder's align-and-add stage (+5.1 ps alone, +37.9 ps in the FP16 lane). ``pnp_vpu`` alone was not synthesized again. Of the full-size run's post-processing paths within 30 ps of the clock, the multiplier input of the INT8 lanes' third stage (+22.7 ps) and the INT8 residual add (+28.3 ps) were changed; the first stage of the FP16 lanes' scale multiplier (+27.0 ps, a 24 by 6 bit product of each quarter) was not, and the residual read address and grant paths at the unit's ports (+17.8 and +27.2 ps) are border paths.
+     - every FP32 multiplier of the FP16 lanes, and every FP32 adder of the FP16 lanes and of the FP16 pooling, now normalizes in one stage and rounds in the next, which takes the worst path of the full-size run above (normalize and round of the multiplier's third stage) apart. Alone, with the unit port budget on the inputs, the adders' normalize-and-round stage was nearly as slow as the multiplier's (-134 against -156 ps before buffering in the FP16 lane), so the post-processing's adders were split too; the accumulator keeps its one-stage adders. The INT8 lanes split the residual add from its saturation and wait at the end, the multiplier setting of the INT8 lanes has one copy per pixel, and the lanes of both formats take 19 cycles. In the final runs of ``make synth`` the post-processing's worst path of the estimate has +151.8 ps, and the first stage of the FP16 lanes' leaky slope multiplier is the worst path of the whole-design timing (-121 ps). Alone (``make synth-units``), before and after: FP16 lane 9,750 cells, 1,312 um2, +9.7 ps and 10,082 cells, 1,388 um2, +3.0 ps; FP16 pooling 37,092 cells, 4,933 um2, +1.6 ps and 39,218 cells, 5,319 um2, +5.1 ps; INT8 lane 6,758 cells, 996 um2, +5.6 ps and 6,861 cells, 1,017 um2, +0.6 ps; FP32 multiplier 2,631 cells, 341 um2, +15.0 ps and 2,669 cells, 354 um2, +11.5 ps. The worst paths after the split start at a budgeted input port, except in the pooling, where it is the adder's align-and-add stage (+5.1 ps alone, +37.9 ps in the FP16 lane). ``pnp_vpu`` alone was not synthesized again. Of the full-size run's post-processing paths within 30 ps of the clock, the multiplier input of the INT8 lanes' third stage (+22.7 ps) and the INT8 residual add (+28.3 ps) were changed; the first stage of the FP16 lanes' scale multiplier (+27.0 ps, a 24 by 6 bit product of each quarter) was not, and the residual read address and grant paths at the unit's ports (+17.8 and +27.2 ps) are border paths.
    * - Unit synthesis (``make synth-units``)
-     - each unit alone has positive slack in its last run: cmd 15.2 ps, dma 12.8 ps, seq 10.9 ps (46,848 cells), itx 5.0 ps, ktx 15.0 ps, mac 13.5 ps, acc 30.8 ps, vpu 13.3 ps, and the FP library's adder 21.6 ps and rounding stage 13.0 ps. The FP library's multiplier was not run alone again after its first stage was split. These margins are thin and listed so that later changes watch them; the synthesis tool spends spare time on area, so its slack is always near zero, and the same RTL gave between +1.8 and +45 ps for the post-processing in different runs.
+     - the command processor, kernel transform and post-processing were run alone on their final RTL with the 94% aim, before the slack was read against the full period: the FLOW-040 timing of each met the clock with 221, 155 and 156 ps to spare. The input transform was not run alone on its final RTL. On the RTL before these changes every unit alone had positive slack in its last run: cmd 15.2 ps, dma 12.8 ps, seq 10.9 ps (46,848 cells), itx 5.0 ps, ktx 15.0 ps, mac 13.5 ps, acc 30.8 ps, vpu 13.3 ps, and the FP library's adder 21.6 ps and rounding stage 13.0 ps. The FP library's multiplier was not run alone again after its first stage was split. These margins are thin and listed so that later changes watch them; the synthesis tool spends spare time on area, so its slack is always near zero, and the same RTL gave between +1.8 and +45 ps for the post-processing in different runs.
    * - Layout (``make pnr``)
      - cmd, itx, seq, ktx, mac and acc route with no router DRC violation and positive setup and hold slack at both corners. The accumulator (422,049 cells after synthesis, 160 macros, 51% utilization at the finish) has setup 80.9 ps and hold 7.4 ps at the slow corner, setup 893.6 ps and hold 5.6 ps at the fast corner, after 26 minutes and 7.2 GB, and ``make equiv`` proves its routed netlist equal to the RTL. The MAC array was not laid out whole: scaled from the accumulator it would take about an hour and 16 GB, and the module has no parameter for a smaller array, so one position group (``pnp_mac_group``, one of 16, 61,558 cells) was laid out instead and passes (setup 246.9 ps and hold 27.9 ps at the slow corner, 1,333.5 ps and 14.0 ps at the fast corner) with its equivalence proved. Alone, the group gives its control inputs the ordinary port budget, so the nets that fan out from the array's control to all 16 groups are not timed by that layout. The itx and ktx layouts predate the FP16 datapath and were not rerun. The DMA's router violations lay on M4 at the pin edges of its 13 register files, where the router entered a pin by a via from M5: the via's M4 cover ends 0.065 um from the macro's wide M4 blockage, which needs 0.072 um. The power straps were not the cause, because a run with the register files on the track grid and their pin edges 2.5 um from the nearest strap pair still had 2,624 violations after five router passes, and those listed lay at the pin edges (the run was stopped there). The placement in ``syn/pnp_dma_macros.tcl`` therefore keeps M5 off each pin column, so every pin is entered on M4 from outside the macro, and it stands back-to-back register files 0.248 um apart, because at 0.008 um their M1 to M3 blockages gave the last 18 violations. With both, the router's passes go from 6,708 violations to none, and the DMA passes ``make pnr`` on the final RTL (82,141 cells after synthesis, 105,619 after layout, 50% utilization): setup 271.8 ps and hold 10.8 ps at the slow corner, setup 1,128.1 ps and hold 11.6 ps at the fast corner, in 5 minutes and 1.7 GB, and ``make equiv`` proves its routed netlist equal to the RTL. The scratchpad is laid out at a quarter of its size (``LINES`` 1024 and ``WBUF_WORDS`` 1024 in ``syn/pnp_spad.mk``, 88 macros in place of 328), from the same RTL, constraints and layout settings, because the full size did not route. Its run (a die of 1,099 by 770 um at 55% utilization, with the pin placer's clock pin at a corner) stopped in global routing with 9.4% of the die over capacity, up to 225% at the pin edge of a bank's spine. Each bank is 16 macros in 8 rows, so 2,048 read-data pins stand on the pin edges of its spine, and each channel between spines meets the pin edges of two banks, about twice what the vertical tracks of an 18 um channel carry. Its clock tree was also 990 ps deep at the slow corner and 598 ps at the fast one. The layout gives the port clock the slow corner's latency at both, so hold repair put 55,574 buffers on the output paths and left setup at -388.7 ps and hold at -184.4 ps after the clock tree. By estimate, channels twice as wide need a core about 1.5 mm wide, which deepens the clock tree further, so the full size was not run again. The reduced layout uses 45% utilization, has the clock pin in the middle of the top edge (``syn/pnp_spad_pins.tcl``) and repairs hold with a 50 ps margin, because the macros' Liberty gives a 50 ps hold time at both corners and detailed routing took up to 16 ps of hold slack from the register paths into them (two runs with 5 and 20 ps margins failed hold at the fast corner by 2.2 and 3.7 ps). It passes ``make pnr`` (55,707 cells after synthesis, 136,620 after layout, 47% utilization on a die of 627 by 440 um): setup 48.8 ps and hold 19.0 ps at the slow corner, setup 643.1 ps and hold 19.3 ps at the fast corner, in 15 minutes and 3.8 GB, and ``make equiv`` proves its routed netlist equal to the RTL at the same parameters. vpu was not laid out, and the design was not laid out whole.
    * - Netlist simulation
-     - ``make gls`` runs the netlist of ``make synth`` from X: with reset held for one edge, every control output is known in the 1,000 cycles after it, and ``direct3x3_s1_pad1`` passes on the netlist in about two minutes. Only that one top-level case runs, and cell timing is not simulated. Synthesis turns about 2,000 register bits into constants because their value can never change, and for a bit without a reset it takes that constant as the power-up value, so those bits never start from X in the netlist run.
+     - ``make gls`` passes on the netlist of the first final ``make synth`` run, the second run having written none: from X, with reset held for one edge, every control output is known in the 1,000 cycles after it (``gls_reset``), and ``direct3x3_s1_pad1`` passes on the netlist, 35 seconds and 5.1 GB in all. Only that one top-level case runs, and cell timing is not simulated. Synthesis turns 1,998 register bits into constants because their value can never change, and for a bit without a reset it takes that constant as the power-up value, so those bits never start from X in the netlist run.
    * - Macro timing
      - the macros' Liberty files have one corner, so the same macro timing serves both corners.
 

@@ -75,10 +75,11 @@ Open items are in `doc/known_issues.rst`.
 | Two chained 14x14x256-to-256 INT8 F(2x2) layers, the second reading the first's output from the scratchpad with FENCE, 150-cycle reads, ready low on 20% of cycles: cycles, array busy, idle array cycles at the boundary, DMA read bytes | none | 117,124; 92.43% (100,352 of 108,576), first layer 99.94% (50,176 of 50,207); second layer 99.94% (50,176 of 50,207); 8,162 idle cycles at the boundary; 1,455,616 against 1,238,016 bytes (1.18 times) | `make perf-deep` |
 
 Synthesis and layout results are in `doc/known_issues.rst`. The full-size
-design synthesizes unit by unit and is timed whole by `make synth`: it misses
-400 MHz by 133 ps at the slow corner, in the post-processing's FP32
-multiplier. Six of the eight units laid out passed `make pnr` (the MAC array
-as one of its 16 position groups), two of them (itx, ktx) before the FP16
+design synthesizes unit by unit and is timed whole by `make synth`: every
+path of the layout estimate meets 400 MHz at the slow corner, but the timing
+of the whole design misses it by 121 ps, in the FP16 post-processing's leaky
+slope multiplier. Six of the eight units laid out passed `make pnr` (the MAC
+array as one of its 16 position groups), two of them (itx, ktx) before the FP16
 datapath was added. `make gls` runs the synthesized netlist from X through
 reset and one top-level case.
 
