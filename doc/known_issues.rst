@@ -74,12 +74,217 @@ estimates at the slow corner against the 2,500 ps clock.
      - every FP32 multiplier of the FP16 lanes, and every FP32 adder of the FP16 lanes and of the FP16 pooling, now normalizes in one stage and rounds in the next, which takes the worst path of the full-size run above (normalize and round of the multiplier's third stage) apart. Alone, with the unit port budget on the inputs, the adders' normalize-and-round stage was nearly as slow as the multiplier's (-134 against -156 ps before buffering in the FP16 lane), so the post-processing's adders were split too; the accumulator keeps its one-stage adders. The INT8 lanes split the residual add from its saturation and wait at the end, the multiplier setting of the INT8 lanes has one copy per pixel, and the lanes of both formats take 19 cycles. In the final runs of ``make synth`` the post-processing's worst path of the estimate has +151.8 ps, and the first stage of the FP16 lanes' leaky slope multiplier is the worst path of the whole-design timing (-121 ps). Alone (``make synth-units``), before and after: FP16 lane 9,750 cells, 1,312 um2, +9.7 ps and 10,082 cells, 1,388 um2, +3.0 ps; FP16 pooling 37,092 cells, 4,933 um2, +1.6 ps and 39,218 cells, 5,319 um2, +5.1 ps; INT8 lane 6,758 cells, 996 um2, +5.6 ps and 6,861 cells, 1,017 um2, +0.6 ps; FP32 multiplier 2,631 cells, 341 um2, +15.0 ps and 2,669 cells, 354 um2, +11.5 ps. The worst paths after the split start at a budgeted input port, except in the pooling, where it is the adder's align-and-add stage (+5.1 ps alone, +37.9 ps in the FP16 lane). ``pnp_vpu`` alone was not synthesized again. Of the full-size run's post-processing paths within 30 ps of the clock, the multiplier input of the INT8 lanes' third stage (+22.7 ps) and the INT8 residual add (+28.3 ps) were changed; the first stage of the FP16 lanes' scale multiplier (+27.0 ps, a 24 by 6 bit product of each quarter) was not, and the residual read address and grant paths at the unit's ports (+17.8 and +27.2 ps) are border paths.
    * - Unit synthesis (``make synth-units``)
      - the command processor, kernel transform and post-processing were run alone on their final RTL with the 94% aim, before the slack was read against the full period: the FLOW-040 timing of each met the clock with 221, 155 and 156 ps to spare. The input transform was not run alone on its final RTL. On the RTL before these changes every unit alone had positive slack in its last run: cmd 15.2 ps, dma 12.8 ps, seq 10.9 ps (46,848 cells), itx 5.0 ps, ktx 15.0 ps, mac 13.5 ps, acc 30.8 ps, vpu 13.3 ps, and the FP library's adder 21.6 ps and rounding stage 13.0 ps. The FP library's multiplier was not run alone again after its first stage was split. These margins are thin and listed so that later changes watch them; the synthesis tool spends spare time on area, so its slack is always near zero, and the same RTL gave between +1.8 and +45 ps for the post-processing in different runs.
-   * - Layout (``make pnr``)
-     - cmd, itx, seq, ktx, mac and acc route with no router DRC violation and positive setup and hold slack at both corners. The accumulator (422,049 cells after synthesis, 160 macros, 51% utilization at the finish) has setup 80.9 ps and hold 7.4 ps at the slow corner, setup 893.6 ps and hold 5.6 ps at the fast corner, after 26 minutes and 7.2 GB, and ``make equiv`` proves its routed netlist equal to the RTL. The MAC array was not laid out whole: scaled from the accumulator it would take about an hour and 16 GB, and the module has no parameter for a smaller array, so one position group (``pnp_mac_group``, one of 16, 61,558 cells) was laid out instead and passes (setup 246.9 ps and hold 27.9 ps at the slow corner, 1,333.5 ps and 14.0 ps at the fast corner) with its equivalence proved. Alone, the group gives its control inputs the ordinary port budget, so the nets that fan out from the array's control to all 16 groups are not timed by that layout. The itx and ktx layouts predate the FP16 datapath and were not rerun. The DMA's router violations lay on M4 at the pin edges of its 13 register files, where the router entered a pin by a via from M5: the via's M4 cover ends 0.065 um from the macro's wide M4 blockage, which needs 0.072 um. The power straps were not the cause, because a run with the register files on the track grid and their pin edges 2.5 um from the nearest strap pair still had 2,624 violations after five router passes, and those listed lay at the pin edges (the run was stopped there). The placement in ``syn/pnp_dma_macros.tcl`` therefore keeps M5 off each pin column, so every pin is entered on M4 from outside the macro, and it stands back-to-back register files 0.248 um apart, because at 0.008 um their M1 to M3 blockages gave the last 18 violations. With both, the router's passes go from 6,708 violations to none, and the DMA passes ``make pnr`` on the final RTL (82,141 cells after synthesis, 105,619 after layout, 50% utilization): setup 271.8 ps and hold 10.8 ps at the slow corner, setup 1,128.1 ps and hold 11.6 ps at the fast corner, in 5 minutes and 1.7 GB, and ``make equiv`` proves its routed netlist equal to the RTL. The scratchpad is laid out at a quarter of its size (``LINES`` 1024 and ``WBUF_WORDS`` 1024 in ``syn/pnp_spad.mk``, 88 macros in place of 328), from the same RTL, constraints and layout settings, because the full size did not route. Its run (a die of 1,099 by 770 um at 55% utilization, with the pin placer's clock pin at a corner) stopped in global routing with 9.4% of the die over capacity, up to 225% at the pin edge of a bank's spine. Each bank is 16 macros in 8 rows, so 2,048 read-data pins stand on the pin edges of its spine, and each channel between spines meets the pin edges of two banks, about twice what the vertical tracks of an 18 um channel carry. Its clock tree was also 990 ps deep at the slow corner and 598 ps at the fast one. The layout gives the port clock the slow corner's latency at both, so hold repair put 55,574 buffers on the output paths and left setup at -388.7 ps and hold at -184.4 ps after the clock tree. By estimate, channels twice as wide need a core about 1.5 mm wide, which deepens the clock tree further, so the full size was not run again. The reduced layout uses 45% utilization, has the clock pin in the middle of the top edge (``syn/pnp_spad_pins.tcl``) and repairs hold with a 50 ps margin, because the macros' Liberty gives a 50 ps hold time at both corners and detailed routing took up to 16 ps of hold slack from the register paths into them (two runs with 5 and 20 ps margins failed hold at the fast corner by 2.2 and 3.7 ps). It passes ``make pnr`` (55,707 cells after synthesis, 136,620 after layout, 47% utilization on a die of 627 by 440 um): setup 48.8 ps and hold 19.0 ps at the slow corner, setup 643.1 ps and hold 19.3 ps at the fast corner, in 15 minutes and 3.8 GB, and ``make equiv`` proves its routed netlist equal to the RTL at the same parameters. vpu was not laid out, and the design was not laid out whole.
+   * - Layout (``make pnr``, ``make equiv``)
+     - every unit laid out on the release RTL routes with no router DRC violation and no negative slack at either corner, and its routed netlist is proved equal to its RTL, except where the layout table below says otherwise.
    * - Netlist simulation
      - ``make gls`` passes on the netlist of the first final ``make synth`` run, the second run having written none: from X, with reset held for one edge, every control output is known in the 1,000 cycles after it (``gls_reset``), and ``direct3x3_s1_pad1`` passes on the netlist, 35 seconds and 5.1 GB in all. Only that one top-level case runs, and cell timing is not simulated. Synthesis turns 1,998 register bits into constants because their value can never change, and for a bit without a reset it takes that constant as the power-up value, so those bits never start from X in the netlist run.
    * - Macro timing
      - the macros' Liberty files have one corner, so the same macro timing serves both corners.
+
+
+The layout table gives the last ``make pnr`` and ``make equiv`` run of each
+unit on the release RTL, unless its row says otherwise. Cells are the
+standard cells of the routed unit. Slacks are in ps, from the routed unit
+timed again at each corner. DRC is the router's count. Layout time and peak
+memory cover the layout steps, which ``make pnr`` prints. Synthesis and the
+checks come on top.
+
+.. list-table:: Layout of each unit
+   :header-rows: 1
+
+   * - Unit
+     - Size laid out
+     - Cells
+     - Macros
+     - Utilization
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Equivalence
+     - Layout time
+     - Peak memory
+   * - cmd
+     - whole
+     - 10,187
+     - 0
+     - 59.4%
+     - 537.0
+     - 26.4
+     - 1,229.0
+     - 10.4
+     - 0
+     - proved
+     - 0.7 min
+     - 0.4 GB
+   * - dma
+     - whole (note 1)
+     - 105,619
+     - 13
+     - 50.2%
+     - 271.8
+     - 10.8
+     - 1,128.1
+     - 11.6
+     - 0
+     - proved
+     - 3.7 min
+     - 1.6 GB
+   * - spad
+     - a quarter (note 2)
+     - 136,620
+     - 88
+     - 46.9%
+     - 48.8
+     - 19.0
+     - 643.1
+     - 19.3
+     - 0
+     - proved
+     - 13.1 min
+     - 3.6 GB
+   * - seq
+     - whole
+     - 58,080
+     - 0
+     - 51.0%
+     - 242.0
+     - 36.4
+     - 826.2
+     - 6.9
+     - 0
+     - proved
+     - 3.0 min
+     - 0.9 GB
+   * - itx
+     - whole
+     - 267,939
+     - 0
+     - 55.8%
+     - 286.7
+     - 31.0
+     - 1,111.1
+     - 5.0
+     - 0
+     - not finished (note 6)
+     - 7.3 min
+     - 3.3 GB
+   * - ktx
+     - whole
+     - 369,817
+     - 0
+     - 49.6%
+     - 601.9
+     - 20.4
+     - 980.2
+     - 7.6
+     - 0
+     - proved
+     - 9.8 min
+     - 4.7 GB
+   * - mac
+     - 2 of 16 position groups (note 3)
+     - 156,784
+     - 0
+     - 51.7%
+     - 259.0
+     - 24.9
+     - 1,171.5
+     - 10.0
+     - 0
+     - proved
+     - 5.6 min
+     - 2.1 GB
+   * - acc
+     - whole (note 4)
+     - 574,488
+     - 160
+     - 49.9%
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+     - 0
+     - not run
+     - 13.8 min
+     - 7.0 GB
+   * - vpu
+     - whole, earlier RTL (note 5)
+     - 535,347
+     - 0
+     - 49.5%
+     - 262.9
+     - 8.8
+     - 960.8
+     - 1.7
+     - 0
+     - not proved
+     - 48.6 min
+     - 6.5 GB
+
+Notes on the rows:
+
+1. The DMA's router violations lay on M4 at the pin edges of its 13 register
+   files, where the router entered a pin by a via from M5 whose M4 cover ends
+   0.065 um from the macro's wide M4 blockage, which needs 0.072 um. The
+   placement in ``syn/pnp_dma_macros.tcl`` therefore keeps M5 off each pin
+   column, so every pin is entered on M4 from outside the macro, and stands
+   back-to-back register files 0.248 um apart, because at 0.008 um their M1
+   to M3 blockages gave the last 18 violations.
+2. The scratchpad is laid out at a quarter of its size (``LINES`` 1024 and
+   ``WBUF_WORDS`` 1024 in ``syn/pnp_spad.mk``, 88 macros in place of 328),
+   from the same RTL, constraints and layout settings, because the full size
+   did not route. Its run (a die of 1,099 by 770 um at 55% utilization, with
+   the pin placer's clock pin at a corner) stopped in global routing with
+   9.4% of the die over capacity, up to 225% at the pin edge of a bank's
+   spine. Each bank is 16 macros in 8 rows, so 2,048 read-data pins stand on
+   the pin edges of its spine, and each channel between spines meets the pin
+   edges of two banks, about twice what the vertical tracks of an 18 um
+   channel carry. Its clock tree was also 990 ps deep at the slow corner and
+   598 ps at the fast one. The layout gives the port clock the slow corner's
+   latency at both, so hold repair put 55,574 buffers on the output paths and
+   left setup at -388.7 ps and hold at -184.4 ps after the clock tree. By
+   estimate, channels twice as wide need a core about 1.5 mm wide, which
+   deepens the clock tree further, so the full size was not run again. The
+   reduced layout uses 45% utilization, has the clock pin in the middle of
+   the top edge (``syn/pnp_spad_pins.tcl``) and repairs hold with a 50 ps
+   margin, because the macros' Liberty gives a 50 ps hold time at both
+   corners and detailed routing took up to 16 ps of hold slack from the
+   register paths into them (two runs with 5 and 20 ps margins failed hold at
+   the fast corner by 2.2 and 3.7 ps). ``make equiv`` sets the same
+   parameters on the RTL.
+3. The MAC array is laid out with 2 of its 16 position groups
+   (``POSITION_GROUPS`` in ``syn/pnp_mac.mk``, 123,880 cells after
+   synthesis), because the whole array of about a million cells is estimated
+   at an hour and 16 GB of layout. The array's control still drives two groups
+   placed apart, so its nets to every group are buffered, wired and timed, at
+   an eighth of the full load. ``make equiv`` sets the same parameter on the
+   RTL. Every unit other than the MAC array and the scratchpad is laid out
+   whole.
+4. The accumulator routed with no DRC violation, but its run was stopped in
+   the final report to free a layout slot, so it has not passed ``make pnr``
+   or ``make equiv`` on the release RTL. Its cells and utilization are those
+   after global route, where the worst slack of both corners was 132.5 ps for
+   setup and 7.7 ps for hold. The routed unit was not timed at each corner.
+   Its layout time and peak memory are those of the steps before the stop.
+5. The post-processing passed ``make pnr`` on the RTL before the release
+   changed its residual stages (450,591 cells after synthesis, about an hour
+   of ``make pnr``). Its proof was stopped after 10 minutes, in the checker,
+   to free a layout slot, and the release RTL of the post-processing has not
+   been laid out. An earlier run on the same RTL was ended by the machine's
+   out-of-memory killer in clock tree synthesis, with about 4 GB in the router's
+   process while other jobs held the rest.
+
+6. The input transform's proof on the release RTL had not finished when
+   this table was written. Its first run ended without an answer when the
+   disk filled. The routed input transform of the RTL before its lanes
+   returned to four stages was proved equal to that RTL.
+
+The proofs leave the power-up value of every register free. Where the
+reference that the checker writes from the RTL holds an X (cmd, seq and
+itx), the proof takes it as any value, so the routed netlist may differ from
+the RTL in those bits.
 
 Verification limits
 -------------------
