@@ -167,7 +167,7 @@ checks come on top.
      - 1,111.1
      - 5.0
      - 0
-     - not finished (note 6)
+     - not proved (note 6)
      - 7.3 min
      - 3.3 GB
    * - ktx
@@ -274,12 +274,14 @@ Notes on the rows:
    to free a layout slot, and the release RTL of the post-processing has not
    been laid out. An earlier run on the same RTL was ended by the machine's
    out-of-memory killer in clock tree synthesis, with about 4 GB in the router's
-   process while other jobs held the rest.
+   process while other jobs held the rest. A run on the release RTL was
+   stopped after 21 minutes, in placement, to keep memory for two CI runs.
 
-6. The input transform's proof on the release RTL had not finished when
-   this table was written. Its first run ended without an answer when the
-   disk filled. The routed input transform of the RTL before its lanes
-   returned to four stages was proved equal to that RTL.
+6. The input transform's proof on the release RTL gave no answer. Its first
+   run ended when the disk filled, and the second ran out of its 30-minute
+   budget on the loaded machine (exit 2, 3,320 s of processor time). The
+   routed input transform of the RTL before its lanes returned to four stages
+   was proved equal to that RTL.
 
 The proofs leave the power-up value of every register free. Where the
 reference that the checker writes from the RTL holds an X (cmd, seq and

@@ -80,7 +80,7 @@ path of the layout estimate meets 400 MHz at the slow corner, but the timing
 of the whole design misses it by 121 ps, in the FP16 post-processing's leaky
 slope multiplier. On the release RTL, `make pnr` and `make equiv` pass for cmd,
 the DMA, the scratchpad, seq, ktx and the MAC array, and `make pnr` for itx,
-whose proof had not finished when this was written. The MAC array is laid
+whose proof ran out of its time budget without an answer. The MAC array is laid
 out with 2 of its 16 position groups (`POSITION_GROUPS` in
 `syn/pnp_mac.mk`), because the whole array is estimated at an hour and 16 GB
 of layout. Its control still drives groups placed apart, so the nets from
