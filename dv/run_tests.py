@@ -7,6 +7,7 @@ import glob
 import json
 import os
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -139,6 +140,11 @@ def run_case(case, template, outdir, timeout, budget=None, stop=None):
     Returns (name, ok, seconds, log, processor seconds), or None when stop was
     set before a slot came free."""
     name, flist, top, dut, seed, args = case
+    # Give each case a folder of its own for the files its testbench writes, so
+    # that two runs of one case on the machine never share a file
+    files = os.path.join(ROOT, outdir, name + ".files")
+    os.makedirs(files, exist_ok=True)
+    args = f"{args} +vector_dir={files}".strip()
     cmd = template.format(filelist=flist, top=top, seed=seed, dut=dut, args=args)
     log = os.path.join(outdir, name + ".log")
     with budget.take() if budget else contextlib.nullcontext():
@@ -151,6 +157,7 @@ def run_case(case, template, outdir, timeout, budget=None, stop=None):
         text += f"\nwall-clock limit of {timeout:.0f} s hit\n"
     with open(log, "w") as handle:
         handle.write(cmd + "\n" + text)
+    shutil.rmtree(files, ignore_errors=True)
     ok = code == 0 and PASS_MARK in text and not any(m in text for m in FAIL_MARKS)
     return name, ok, secs, log, cpu
 
