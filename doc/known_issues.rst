@@ -201,13 +201,13 @@ checks come on top.
      - 574,488
      - 160
      - 49.9%
-     - not timed
-     - not timed
-     - not timed
-     - not timed
+     - 156.2
+     - 15.6
+     - 1,003.8
+     - 7.3
      - 0
-     - not run
-     - 13.8 min
+     - proved
+     - 33.5 min
      - 7.0 GB
    * - vpu
      - whole, earlier RTL (note 5)
@@ -262,12 +262,9 @@ Notes on the rows:
    an eighth of the full load. ``make equiv`` sets the same parameter on the
    RTL. Every unit other than the MAC array and the scratchpad is laid out
    whole.
-4. The accumulator routed with no DRC violation, but its run was stopped in
-   the final report to free a layout slot, so it has not passed ``make pnr``
-   or ``make equiv`` on the release RTL. Its cells and utilization are those
-   after global route, where the worst slack of both corners was 132.5 ps for
-   setup and 7.7 ps for hold. The routed unit was not timed at each corner.
-   Its layout time and peak memory are those of the steps before the stop.
+4. The accumulator's first run on the release RTL routed with no DRC
+   violation but was stopped in its final report to free a layout slot. The
+   row gives the second run, which passed ``make pnr``.
 5. The post-processing passed ``make pnr`` on the RTL before the release
    changed its residual stages (450,591 cells after synthesis, about an hour
    of ``make pnr``). Its proof was stopped after 10 minutes, in the checker,

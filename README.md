@@ -78,17 +78,16 @@ Synthesis and layout results are in `doc/known_issues.rst`. The full-size
 design synthesizes unit by unit and is timed whole by `make synth`: every
 path of the layout estimate meets 400 MHz at the slow corner, but the timing
 of the whole design misses it by 121 ps, in the FP16 post-processing's leaky
-slope multiplier. On the release RTL, `make pnr` and `make equiv` pass for cmd,
-the DMA, the scratchpad, seq, ktx and the MAC array, and `make pnr` for itx,
-whose proof ran out of its time budget without an answer. The MAC array is laid
-out with 2 of its 16 position groups (`POSITION_GROUPS` in
-`syn/pnp_mac.mk`), because the whole array is estimated at an hour and 16 GB
-of layout. Its control still drives groups placed apart, so the nets from
-the control to every group are timed. Every other unit but the scratchpad
-(below) is laid out whole. The accumulator routed, but its checks and proof
-were not run, and the post-processing passed `make pnr` only on the RTL
-before its last change. `make gls` runs the synthesized netlist from X
-through reset and one top-level case.
+slope multiplier. On the release RTL, `make pnr` and `make equiv` pass for
+cmd, the DMA, the scratchpad, seq, ktx, the MAC array and the accumulator,
+and `make pnr` for itx, whose proof ran out of its time budget without an
+answer. The MAC array is laid out with 2 of its 16 position groups
+(`POSITION_GROUPS` in `syn/pnp_mac.mk`), because the whole array is estimated
+at an hour and 16 GB of layout. Its control still drives groups placed apart,
+so the nets from the control to every group are timed. Every other unit but
+the scratchpad (below) is laid out whole. The post-processing passed `make
+pnr` only on the RTL before its last change. `make gls` runs the synthesized
+netlist from X through reset and one top-level case.
 
 The scratchpad is laid out at a quarter of its size, with `LINES` 1024 and
 `WBUF_WORDS` 1024 set in `syn/pnp_spad.mk` (88 macros in place of 328), from
