@@ -143,13 +143,13 @@ def run_case(case, template, outdir, timeout, budget=None, stop=None):
     # Give each case a folder of its own for the files its testbench writes, so
     # that two runs of one case on the machine never share a file
     files = os.path.join(ROOT, outdir, name + ".files")
-    os.makedirs(files, exist_ok=True)
     args = f"{args} +vector_dir={files}".strip()
     cmd = template.format(filelist=flist, top=top, seed=seed, dut=dut, args=args)
     log = os.path.join(outdir, name + ".log")
     with budget.take() if budget else contextlib.nullcontext():
         if stop is not None and stop.is_set():
             return None
+        os.makedirs(files, exist_ok=True)
         start = time.time()
         code, text, cpu = run_limited(shlex.split(cmd), ROOT, timeout)
         secs = time.time() - start
