@@ -3,11 +3,15 @@ Polder-NPU interface specification
 
 Polder-NPU runs one convolution layer per descriptor. You write descriptors
 into a ring in memory, program the ring over APB and advance its producer
-index. The block fetches each descriptor over its AXI4 master port, moves the
+index. The block fetches each descriptor over its AXI4 master port, loads the
 layer's inputs, weights and parameters into on-chip buffers, computes, and
-writes the outputs back to memory or into the scratchpad. This document gives
-everything that is seen at the ports and registers. Where two requests can
-meet on one register or resource, it gives the outcome, or says that the
+writes the outputs back to memory or into its scratchpad. Loads, computation
+and stores of neighbouring bands and layers overlap, and the block orders
+them so that no unit uses data that another unit has not finished with.
+
+This document gives everything that is seen at the ports and registers, and
+it is the reference for verification. Where two requests can meet on one
+register or resource, Where requests meet gives the outcome, or says that the
 order is free.
 
 Ports and clocking
@@ -15,7 +19,7 @@ Ports and clocking
 
 The block has one clock, ``i_clk``, and one synchronous active-low reset,
 ``i_rst_n``. Every input is sampled and every output is driven on the rising
-edge of ``i_clk``.
+edge of ``i_clk``. The target clock is 400 MHz.
 
 .. list-table:: Ports
    :header-rows: 1
@@ -27,11 +31,11 @@ edge of ``i_clk``.
    * - ``i_clk``
      - in
      - 1
-     - clock, 400 MHz target
+     - clock
    * - ``i_rst_n``
      - in
      - 1
-     - synchronous reset, active low
+     - synchronous reset, active low (see Reset)
    * - ``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``
      - in
      - 1 each
@@ -39,11 +43,11 @@ edge of ``i_clk``.
    * - ``i_apb_paddr``
      - in
      - 12
-     - byte address; bits 1:0 are ignored
-   * - ``i_apb_pwdata``, ``o_apb_prdata``
-     - in, out
-     - 32 each
-     - write and read data
+     - byte address, bits 1:0 ignored
+   * - ``i_apb_pwdata``
+     - in
+     - 32
+     - write data
    * - ``i_apb_pstrb``
      - in
      - 4
@@ -52,55 +56,128 @@ edge of ``i_clk``.
      - in
      - 3
      - ignored
+   * - ``o_apb_prdata``
+     - out
+     - 32
+     - read data
    * - ``o_apb_pready``, ``o_apb_pslverr``
      - out
      - 1 each
      - ready and error
-   * - ``o_axi_aw*``, ``o_axi_w*``, ``i_axi_b*``, ``o_axi_ar*``, ``i_axi_r*``
+   * - ``o_axi_*``, ``i_axi_*``
      - 
      - 
-     - AXI4 master: 256-bit data, 40-bit address, 4-bit ID; AxLOCK, AxCACHE and AxPROT present, no QoS, region or user signals
+     - AXI4 master (table below)
    * - ``o_irq_done``
      - out
      - 1
-     - level interrupt: IRQ_STATUS.DONE or ABORT_DONE set and enabled
+     - level interrupt for completions and aborts (see Interrupts)
    * - ``o_irq_error``
      - out
      - 1
-     - level interrupt: IRQ_STATUS.ERROR set and enabled
+     - level interrupt for an error halt
 
-Reset
-~~~~~
+.. list-table:: AXI4 master signals
+   :header-rows: 1
 
-The reset is synchronous. ``i_rst_n`` must be low at one or more rising edges
-of the clock, and one edge is enough: a reset returns every register to its
-reset value, empties every queue and pipeline and abandons every AXI
-transaction. Scratchpad, weight buffer and
-parameter buffer contents are undefined after reset. While ``i_rst_n`` is
-low, ``o_apb_pready``, every AXI valid output, ``o_axi_rready`` and
-``o_axi_bready`` are low, so no port accepts a transfer. The first APB access
-whose setup phase falls in the first cycle after ``i_rst_n`` rises completes
-normally.
+   * - Channel
+     - Signals
+     - Notes
+   * - write address
+     - ``o_axi_awid`` (4), ``o_axi_awaddr`` (40), ``o_axi_awlen`` (8), ``o_axi_awsize`` (3), ``o_axi_awburst`` (2), ``o_axi_awlock``, ``o_axi_awcache`` (4), ``o_axi_awprot`` (3), ``o_axi_awvalid``, ``i_axi_awready``
+     - 
+   * - write data
+     - ``o_axi_wdata`` (256), ``o_axi_wstrb`` (32), ``o_axi_wlast``, ``o_axi_wvalid``, ``i_axi_wready``
+     - 
+   * - write response
+     - ``i_axi_bid`` (4), ``i_axi_bresp`` (2), ``i_axi_bvalid``, ``o_axi_bready``
+     - 
+   * - read address
+     - ``o_axi_arid`` (4), ``o_axi_araddr`` (40), ``o_axi_arlen`` (8), ``o_axi_arsize`` (3), ``o_axi_arburst`` (2), ``o_axi_arlock``, ``o_axi_arcache`` (4), ``o_axi_arprot`` (3), ``o_axi_arvalid``, ``i_axi_arready``
+     - 
+   * - read data
+     - ``i_axi_rid`` (4), ``i_axi_rdata`` (256), ``i_axi_rresp`` (2), ``i_axi_rlast``, ``i_axi_rvalid``, ``o_axi_rready``
+     - 
 
-The AXI port belongs to the block's reset domain. The integrator must reset
-the AXI interconnect's slave port together with the block, because responses
-to bursts issued before a reset cannot be matched afterwards. To stop the
-block in mid-traffic without resetting the interconnect, write CTRL.ABORT,
-wait for IRQ_STATUS.ABORT_DONE (or STATUS.BUSY low), and only then assert
-reset.
+There are no QoS, region or user signals. AXI4 master describes the bursts.
+
+Running layers
+--------------
+
+To run layers, you:
+
+#. set RING_BASE_LO, RING_BASE_HI and RING_SIZE while CTRL.ENABLE is clear,
+#. write one descriptor per layer into the ring, from the entry at PROD_IDX
+   onwards,
+#. set CTRL.ENABLE and write PROD_IDX to the index after the last new entry,
+#. wait for ``o_irq_done`` (with the IRQ flag set in the last descriptor), or
+   poll CONS_IDX.
+
+The block fetches the descriptors in ring order and runs them one after
+another. It starts a layer before the previous one has finished where their
+scratchpad regions allow it. You can queue further descriptors at any time
+by writing them behind PROD_IDX and advancing it again.
+
+Descriptor ring
+~~~~~~~~~~~~~~~
+
+The ring holds 2^RING_SIZE descriptors of 128 bytes at RING_BASE, so entry
+``i`` is at ``RING_BASE + 128*i``. The ring is empty when PROD_IDX equals
+CONS_IDX, and it holds at most 2^RING_SIZE - 1 descriptors. PROD_IDX must
+only move forward, over entries that you have written, and never past the
+free entries of the ring. Reset sets both indices to zero.
+
+The block fetches each descriptor with one 4-beat burst and prefetches the
+next while the current one runs. It works from the copy it fetched, so a
+change to a ring entry after its fetch has started has no effect. While
+CTRL.ENABLE is clear the block starts no new fetch. A descriptor that is
+already fetched, or whose fetch the block has begun, still runs, as does
+every descriptor that runs already.
+
+A descriptor completes when every one of its stores has been acknowledged
+(the last B response, or the last scratchpad write for a store into the
+scratchpad). Descriptors complete in ring order. At the completion CONS_IDX
+advances past the descriptor, and IRQ_STATUS.DONE is set in the same cycle if
+its IRQ flag is set.
+
+Fence and events
+~~~~~~~~~~~~~~~~
+
+The block orders its own memory accesses only through the fence. A
+descriptor with FENCE set starts no task until every older descriptor has
+completed, write responses included. You must set FENCE when a layer reads
+memory that an earlier layer writes. A layer that reads a resident tensor
+needs no FENCE (see Resident tensors).
+
+Event flags synchronise layers with software or with each other. A
+descriptor whose EVENT_WAIT mask is not zero starts no task until all flags
+of the mask are set. It clears (consumes) them in the cycle it starts. When
+it completes, it sets the flags of its EVENT_SET mask. A descriptor that is
+aborted or fails sets no flags, and the flags it consumed stay clear. The
+wait is checked after the fence, which STATUS.FENCE_WAIT and
+STATUS.EVENT_WAIT show.
+
+Interrupts
+~~~~~~~~~~
+
+``o_irq_done`` is ``(DONE & DONE_EN) | (ABORT_DONE & ABORT_DONE_EN)`` and
+``o_irq_error`` is ``ERROR & ERROR_EN``, from IRQ_STATUS and IRQ_ENABLE, in
+every cycle. Both are levels. To clear them, write ones to IRQ_STATUS.
 
 APB registers
 -------------
 
-The APB4 slave answers every access with zero wait states: ``o_apb_pready``
-is high in the access phase. A read returns the value that the register holds
-in the cycle of its setup phase, so an update that takes effect at the end of
-that cycle is seen only by the next read. A read of CYCLE_LO or MAC_BUSY_LO
-captures the upper half in that same cycle. An access to an address not listed below
-completes with ``o_apb_pslverr`` high, reads as zero and changes nothing. A
-write to a read-only register or field is ignored without an error. Writes
-apply only the bytes whose ``i_apb_pstrb`` bit is set. Reserved bits read as
-zero.
+The APB4 slave answers every access with zero wait states, so
+``o_apb_pready`` is high in the access phase. A read returns the value that
+the register holds in the cycle of its setup phase. An update that takes
+effect at the end of that cycle is therefore seen only by the next read. A
+read of CYCLE_LO or MAC_BUSY_LO captures the upper half of the counter in
+that same cycle.
+
+An access to an address not listed below completes with ``o_apb_pslverr``
+high, reads as zero and changes nothing. A write to a read-only register or
+field is ignored without an error. A write applies only the bytes whose
+``i_apb_pstrb`` bit is set. Reserved bits read as zero.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -109,7 +186,7 @@ zero.
      - Name
      - Access
      - Reset
-     - Fields
+     - Contents
    * - 0x000
      - ID
      - RO
@@ -119,12 +196,12 @@ zero.
      - CTRL
      - RW
      - 0
-     - [0] ENABLE (RW): fetch descriptors while set. [1] ABORT (W1, reads 0): start an abort. [2] ERR_CLEAR (W1, reads 0): leave an error halt and resume at CONS_IDX. [3] CNT_CLEAR (W1, reads 0): zero every counter
+     - control bits (table below)
    * - 0x008
      - STATUS
      - RO
      - 0
-     - [0] BUSY: a descriptor is fetched, waiting, running or draining, or a burst is outstanding; clear while halted, since nothing is in flight then. [1] HALTED: stopped by an error. [2] ABORTING. [3] FENCE_WAIT: the next descriptor waits on its fence. [4] EVENT_WAIT: it waits on events
+     - status bits (table below)
    * - 0x00C
      - RING_BASE_LO
      - RW
@@ -144,7 +221,7 @@ zero.
      - PROD_IDX
      - RW
      - 0
-     - [11:0] index of the next entry software will fill; written values are masked to the ring size
+     - [11:0] index of the next entry that you will fill; a written value is masked to the ring size
    * - 0x01C
      - CONS_IDX
      - RO
@@ -154,12 +231,12 @@ zero.
      - IRQ_STATUS
      - W1C
      - 0
-     - [0] DONE: a descriptor with its IRQ flag completed. [1] ERROR: an error halted the engine. [2] ABORT_DONE: an abort finished
+     - interrupt status bits (table below)
    * - 0x024
      - IRQ_ENABLE
      - RW
      - 0
-     - [2:0] enables of the IRQ_STATUS bits
+     - [2:0] enables of the IRQ_STATUS bits, in the same positions
    * - 0x028
      - EVENT
      - RO
@@ -179,7 +256,7 @@ zero.
      - ERR_CODE
      - RO
      - 0
-     - [3:0] error code (table below). [15:8] failed check of an invalid descriptor
+     - [3:0] error code (see Errors); [15:8] failed check of an invalid descriptor
    * - 0x044
      - ERR_INDEX
      - RO
@@ -189,7 +266,7 @@ zero.
      - ERR_ADDR_LO
      - RO
      - 0
-     - address bits 31:0: the failing burst's AxADDR, or the descriptor's address for an invalid descriptor
+     - address bits 31:0, the failing burst's AxADDR or the descriptor's address for an invalid descriptor
    * - 0x04C
      - ERR_ADDR_HI
      - RO
@@ -199,22 +276,22 @@ zero.
      - CYCLE_LO
      - RO
      - 0
-     - cycles with STATUS.BUSY set, bits 31:0; a read captures bits 63:32 for CYCLE_HI
+     - bits 31:0 of the count of cycles with STATUS.BUSY set
    * - 0x054
      - CYCLE_HI
      - RO
      - 0
-     - bits 63:32 captured by the last CYCLE_LO read
+     - bits 63:32 of that count, captured by the last CYCLE_LO read
    * - 0x058
      - MAC_BUSY_LO
      - RO
      - 0
-     - cycles in which the MAC array took a tile step, bits 31:0; a read captures bits 63:32
+     - bits 31:0 of the count of cycles in which the MAC array works on a tile step; an FP16 step counts four cycles, and an idle step none
    * - 0x05C
      - MAC_BUSY_HI
      - RO
      - 0
-     - bits 63:32 captured by the last MAC_BUSY_LO read
+     - bits 63:32 of that count, captured by the last MAC_BUSY_LO read
    * - 0x060
      - STALL_LOAD
      - RO
@@ -236,80 +313,81 @@ zero.
      - 0
      - cycles with WVALID high and WREADY low (saturating)
 
-.. list-table:: Error codes
+.. list-table:: CTRL bits
    :header-rows: 1
 
-   * - Code
+   * - Bit
+     - Name
+     - Access
      - Meaning
    * - 0
-     - no error
-   * - 1, 2
-     - SLVERR, DECERR on a read of a load task
-   * - 3, 4
-     - SLVERR, DECERR on a write of a store task
-   * - 5, 6
-     - SLVERR, DECERR on a descriptor fetch
-   * - 7
-     - invalid descriptor; ERR_CODE[15:8] names the first failed check
+     - ENABLE
+     - RW
+     - fetch descriptors while set
+   * - 1
+     - ABORT
+     - W1, reads 0
+     - start an abort (see Abort)
+   * - 2
+     - ERR_CLEAR
+     - W1, reads 0
+     - leave an error halt and resume at CONS_IDX (see Errors)
+   * - 3
+     - CNT_CLEAR
+     - W1, reads 0
+     - zero every counter, and the captured CYCLE_HI and MAC_BUSY_HI
 
-Simultaneous updates
-~~~~~~~~~~~~~~~~~~~~
+Every write of CTRL byte 0 writes ENABLE as well, so keep ENABLE set in a
+write of ABORT, ERR_CLEAR or CNT_CLEAR if the block is to go on fetching.
 
-The block updates some registers itself. When an APB write and a hardware
-update reach the same register in one cycle, the outcome is:
+.. list-table:: STATUS bits
+   :header-rows: 1
 
-- IRQ_STATUS: a bit that the hardware sets in the cycle of a W1C write of that
-  bit stays set.
-- EVENT: a flag cleared by EVENT_CLR in the cycle that a completing descriptor
-  sets it stays set. A flag set by EVENT_SET in the cycle that a starting
-  descriptor consumes it stays set, because the descriptor consumed the
-  earlier setting. The new value is
-  ``((old & ~consumed) & ~clr) | hw_set | set``.
-- Counters: CNT_CLEAR wins over an increment in the same cycle.
-- CTRL.ERR_CLEAR is ignored unless STATUS.HALTED is set. CTRL.ABORT while an
-  abort runs is ignored.
-- RING_BASE_LO, RING_BASE_HI and RING_SIZE writes are ignored while
-  CTRL.ENABLE or STATUS.BUSY is set.
-- A read whose setup phase falls in the cycle of a hardware update returns
-  the value before the update.
+   * - Bit
+     - Name
+     - Set while
+   * - 0
+     - BUSY
+     - a descriptor is fetched, waiting, running or draining, or a burst is outstanding. BUSY is clear while the engine is halted, because nothing is in flight then
+   * - 1
+     - HALTED
+     - the engine is stopped by an error
+   * - 2
+     - ABORTING
+     - an abort runs
+   * - 3
+     - FENCE_WAIT
+     - the next descriptor waits on its fence
+   * - 4
+     - EVENT_WAIT
+     - the next descriptor has passed its fence and waits on events
 
-Descriptor ring
----------------
+.. list-table:: IRQ_STATUS bits
+   :header-rows: 1
 
-The ring holds 2^RING_SIZE descriptors of 128 bytes at RING_BASE, so entry
-``i`` is at ``RING_BASE + 128*i``. The ring is empty when PROD_IDX equals
-CONS_IDX, and holds at most 2^RING_SIZE - 1 descriptors. To queue work, write
-descriptors at PROD_IDX onwards, then write PROD_IDX to the index after the
-last one, with CTRL.ENABLE set. Reset sets both indices to zero.
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - DONE
+     - a descriptor with its IRQ flag completes
+   * - 1
+     - ERROR
+     - an error halts the engine
+   * - 2
+     - ABORT_DONE
+     - an abort finishes
 
-The block fetches each descriptor with one 4-beat burst and prefetches the
-next while the current one runs. A descriptor's fetched copy is used; a
-change to a ring entry after its fetch has started has no effect. A
-descriptor completes when every one of its stores has been acknowledged (the
-last B response, or the last scratchpad write for a store into the
-scratchpad). Completion is in ring order: CONS_IDX then advances past it, and
-if its IRQ flag is set IRQ_STATUS.DONE is set in the same cycle.
-
-Fence and events
-~~~~~~~~~~~~~~~~
-
-A descriptor with FENCE set starts no task until every older descriptor has
-completed, write responses included. You must set FENCE when a layer reads
-memory that an earlier layer writes. A layer that reads a resident tensor
-needs no FENCE, because the region wait (see Where requests meet) already
-holds its first task until the writer has stored the tensor.
-
-Event flags synchronise layers with software or with each other. A
-descriptor whose EVENT_WAIT mask is not zero starts no task until all flags
-of the mask are set; it then clears (consumes) them in the cycle it starts.
-When it completes, it sets the flags of its EVENT_SET mask. The wait is
-checked after the fence.
+The writes of RING_BASE_LO, RING_BASE_HI and RING_SIZE are ignored while
+CTRL.ENABLE or STATUS.BUSY is set. A write of RING_SIZE leaves PROD_IDX and
+CONS_IDX as they are, so change it only while both indices are below the new
+number of entries, as they are after reset.
 
 Descriptor format
 -----------------
 
-A descriptor is 32 little-endian 32-bit words. Reserved bits must be written
-as zero.
+A descriptor is 32 little-endian 32-bit words. Write reserved bits as
+zero. The register header carries the same layout for software.
 
 .. list-table:: Descriptor words
    :header-rows: 1
@@ -337,7 +415,7 @@ as zero.
    * - 0
      - [7]
      - KEEP
-     - keep the input band in the streaming order (see Region shapes)
+     - keep the input band in the streaming order (see Scratchpad)
    * - 0
      - [9:8]
      - ACT
@@ -484,17 +562,19 @@ as zero.
      - OUT pitches in words
 
 With SRC_SPAD set, IN_ADDR[19:0] is the scratchpad byte address of the input
-tensor and IN_ROW_PITCH and IN_PLANE_PITCH are scratchpad byte pitches; all
+tensor, and IN_ROW_PITCH and IN_PLANE_PITCH are scratchpad byte pitches. All
 three must be multiples of 16. DST_SPAD does the same for OUT_ADDR and the
-OUT pitches. The tensor layout in the scratchpad is the memory layout below.
+OUT pitches. Such a tensor has the memory layout of Activations (see
+Resident tensors).
 
 Derived sizes
 ~~~~~~~~~~~~~
 
-The kernel size K is 3 in the 3x3 modes (direct, both Winograd modes,
-depthwise) and 1 in 1x1 and matrix multiply. The direct modes are the modes
-with 16 x 1 tiles: direct 3x3, depthwise, 1x1 and matrix multiply. S is 2 with STRIDE2, else 1, and
-P is 1 with PAD, else 0.
+The sizes below follow from the descriptor and are used throughout this
+document. The kernel size K is 3 in the 3x3 modes (direct, both Winograd
+modes, depthwise) and 1 in 1x1 and matrix multiply. The direct modes are the
+modes with 16 x 1 tiles: direct 3x3, depthwise, 1x1 and matrix multiply. S is
+2 with STRIDE2, else 1, and P is 1 with PAD, else 0.
 
 .. list-table:: Derived sizes
    :header-rows: 1
@@ -525,10 +605,10 @@ P is 1 with PAD, else 0.
 Descriptor checks
 ~~~~~~~~~~~~~~~~~
 
-The tiler checks each descriptor before it issues any of its tasks. The
-first failing check in the order below is reported as error code 7 with its
+The block checks each descriptor before it issues any of its tasks. The
+first failing check in the order below is reported as error code 7, with its
 number in ERR_CODE[15:8]. An invalid descriptor is an error like any other
-(see Errors): older descriptors complete, and the engine halts at it.
+(see Errors).
 
 .. list-table:: Checks
    :header-rows: 1
@@ -579,6 +659,9 @@ number in ERR_CODE[15:8]. An invalid descriptor is an error like any other
      - STRIP
      - STRIP_TILES is odd
 
+Check 11 does not compare a layer's source tensor with its own destination
+tensor (see Where requests meet).
+
 Memory formats
 --------------
 
@@ -589,9 +672,9 @@ Activation tensors use the 8-channel blocked layout
 ``[channel block][row][column][8 lanes]``. A pixel block holds the 8 lanes of
 one pixel: 8 bytes in INT8, 16 bytes in FP16 (little-endian halves). Pixel
 (x, y) of channel block cb is at
-``ADDR + cb*PLANE_PITCH + y*ROW_PITCH + x*pixel_bytes``. The base and the
-pitches may have any byte alignment. The block writes exactly the pixel
-blocks of the output tensor, once each.
+``ADDR + cb*PLANE_PITCH + y*ROW_PITCH + x*pixel_bytes``, where ADDR and the
+pitches are the descriptor's IN, OUT or RES fields. The base and the pitches
+may have any byte alignment.
 
 Reads are coarser than writes. A load task reads whole 32-byte beats, and it
 may read any beat from the one that holds the lowest byte the task needs to
@@ -611,7 +694,7 @@ Weights
 
 Weights are stored per (output block, input block) pair, output block major:
 pair (ob, ib) starts at ``WGT_ADDR + (ob*IB + ib)*pair_bytes``. A pair block
-holds 64 kernels; kernel ``k = o*8 + i`` links output lane o to input lane i,
+holds 64 kernels. Kernel ``k = o*8 + i`` links output lane o to input lane i,
 and its taps are row-major (``tap = ky*3 + kx``).
 
 .. list-table:: Weight blocks
@@ -667,9 +750,11 @@ The activation scratchpad holds 65,536 words of 128 bits (1 MiB). Word ``a``
 sits in bank ``a mod 16``. A word holds two horizontally adjacent INT8 pixel
 blocks (even pixel in bytes 0 to 7) or one FP16 pixel block.
 
-Each layer uses up to six regions of the scratchpad: IN0, IN1, RES0, RES1,
-OUT0 and OUT1, each with its base from the descriptor and the row and plane
-pitch of its kind, in words. Pixel (x, y) of plane p of a region is in word
+A layer moves its data through up to six regions of the scratchpad: IN0,
+IN1, RES0, RES1, OUT0 and OUT1. While one band computes from IN0, the next
+band loads into IN1, and the OUT and RES regions alternate in the same way.
+Each region has its base from the descriptor and the row and plane pitch of
+its kind, in words. Pixel (x, y) of plane p of a region is in word
 ``base + p*plane_pitch + y*row_pitch + (x >> 1)`` in INT8 and
 ``base + p*plane_pitch + y*row_pitch + x`` in FP16. A region's extent runs
 from its base to its last used word. The RES regions are used only with RES
@@ -706,8 +791,8 @@ layer whose IN regions cannot hold IB planes is thus an invalid descriptor
 with KEEP set. Clear KEEP to run it with min(BLOCKS, IB) planes.
 
 A row pitch of 4 modulo 16 words makes the Winograd and direct windows
-conflict-free across the banks. Other pitches are legal; bank conflicts cost
-cycles, never data.
+conflict-free across the banks. Other pitches are legal, and their bank
+conflicts cost cycles, never data.
 
 Resident tensors
 ~~~~~~~~~~~~~~~~
@@ -717,11 +802,22 @@ instead of memory, in the memory layout, at the byte address OUT_ADDR[19:0]
 with the OUT pitches. It writes whole words, so with an odd INT8 output width
 the last word of each row also holds a zero pixel block. A later layer with
 SRC_SPAD set reads such a tensor as its input, with the same padding as from
-memory. The later layer needs no FENCE (see Fence and events). A resident tensor must not overlap
-any region of a layer that runs while it is in use.
+memory.
+
+The later layer needs no FENCE. The region wait (see Layers in flight) counts
+resident tensors as regions, so the reader's first task waits until no task
+of the writer that stores into the tensor is queued or running, and the
+reader sees the tensor as written. A resident tensor must not overlap any
+region of a layer that runs while the tensor is in use, from the start of the
+layer that writes it to the completion of the last layer that reads it.
 
 Layer execution
 ---------------
+
+The block cuts a layer's output into tiles and the tile rows into bands. It
+loads a band's inputs into the scratchpad, computes the band's tiles in
+batches that share one weight set, and stores the band's output while the
+next band computes.
 
 Tiles and bands
 ~~~~~~~~~~~~~~~
@@ -730,11 +826,10 @@ The output is cut into tiles of TW x TH pixels and the tile rows into bands
 of BAND_ROWS tile rows (the last band may be shorter). Band b covers output
 rows from ``b*BAND_ROWS*TH``. Its input rows start at image row
 ``b*BAND_ROWS*TH*S - P`` and its input columns at image column ``-P`` (see
-Column strips for a strip other than the first);
-the input band covers whole tiles, so partial right and bottom tiles are
-computed in full from padding. Pixels outside the image read as the padding
-value: ZP_IN in every byte in INT8, +0.0 in FP16. Pad-only rows cost no AXI
-read.
+Column strips for a strip other than the first). The input band covers
+whole tiles, so partial right and bottom tiles are computed in full from
+padding. Pixels outside the image read as the padding value, which is ZP_IN
+in every byte in INT8 and +0.0 in FP16.
 
 .. list-table:: Tiles per mode
    :header-rows: 1
@@ -776,9 +871,9 @@ layer on a one-row tensor of width M.
 Batches
 ~~~~~~~
 
-The tiles of a band are computed in batches of at most 64 (16 in F(4x4)).
-If a tile row holds no more tiles than that, a batch is as many whole tile
-rows as fit; otherwise a batch is a segment of one row of at most that many
+The tiles of a band are computed in batches of at most the Batch of Tiles
+per mode. If a tile row holds no more tiles than that, a batch is as many whole tile
+rows as fit. Otherwise a batch is a segment of one row of at most that many
 tiles. Batches never cross a band and always start at an even tile column.
 With pooling in a direct mode, batches hold complete pairs of tile rows, or
 segments of up to 32 tile columns across both rows of a pair, and the tiles
@@ -788,12 +883,17 @@ pooling window is complete in two consecutive tiles.
 Loop orders
 ~~~~~~~~~~~
 
+A layer runs in one of two loop orders. The resident order loads a weight
+group once and every input band once per weight group. The streaming order
+loads the weights of each output block in chunks of input blocks, and places
+layers whose weights or input band do not fit the resident order.
+
 In the resident order (STREAM clear) the output blocks are split into weight
 groups of BLOCKS blocks. For each group the weights of all its pairs and its
 parameter records are loaded once. For each band the input band (every input
-block) and, with RES, the residual band of the group's channels are loaded;
-each batch is computed for each output block of the group; then the band's
-output is stored.
+block) and, with RES, the residual band of the group's channels are loaded.
+Each batch is then computed for each output block of the group, and the
+band's output is stored.
 
 In the streaming order (STREAM set) the input blocks are split into
 n = ceil(IB/BLOCKS) chunks of consecutive blocks whose sizes differ by at
@@ -815,8 +915,7 @@ with its weights, so the input is read once per output block. This holds
 also when IB is at most BLOCKS and the whole input would fit.
 
 In both cases the band's output, every output block, is stored after its last
-batch. The streaming order places layers whose weights or input band do not
-fit the resident order.
+batch.
 
 Column strips
 ~~~~~~~~~~~~~
@@ -829,16 +928,11 @@ Strip s covers tile columns ``s*ST`` to ``min((s+1)*ST, TC) - 1``. Its input
 columns start at image column ``s*ST*TW*S - P``, and it reads the halo
 columns that a band reads as halo rows, padded where they fall outside the
 image. Batches never cross a strip, and each band of a strip stores only the
-strip's output columns. Strips change no output bit, and every output pixel
-block is still written exactly once. Because ST is even, a strip starts at an
-even tile column and at an even output pixel. With pooling and an odd OUT_W, a last
-strip can hold no pooled column (direct 3x3 with OUT_W 33 and STRIP_TILES 2,
-for example). Such a strip is skipped, because it has nothing to store.
-
-Loads, computation and stores of neighbouring bands and layers overlap. The
-block keeps every region's data intact while a unit still needs it: a load
-never overwrites a region that compute, post-processing or a store still
-reads.
+strip's output columns. Strips change no output bit. Because ST is even, a
+strip starts at an even tile column and at an even output pixel. With
+pooling and an odd OUT_W, a last strip can hold no pooled column (direct 3x3
+with OUT_W 33 and STRIP_TILES 2, for example). Such a strip is skipped,
+because it has nothing to store.
 
 Output writes
 ~~~~~~~~~~~~~
@@ -848,6 +942,20 @@ image, columns 0 to OUT_W - 1 (PW and PH with pooling), for the channel
 blocks of the group. Every output pixel block of the layer is written to
 memory exactly once. Partial tiles, outputs of width or height one and
 channel counts that are not multiples of eight are covered by the same rule.
+
+Layers in flight
+~~~~~~~~~~~~~~~~
+
+Loads, computation and stores of neighbouring bands and layers overlap. The
+block keeps every region's data intact while a unit still needs it, so a
+load never overwrites a region that compute, post-processing or a store
+still reads.
+
+A new layer's tasks follow those of the older layers. When one of its
+regions or resident tensors overlaps a region or resident tensor of an older
+layer, its first task waits until no queued or running task of an older
+layer uses an overlapping region. This is the region wait. It uses each
+region's extent as the descriptor checks size it (see Scratchpad).
 
 Numerics
 --------
@@ -923,7 +1031,7 @@ kept everywhere, in operands and in results. ``RNE32(x)`` rounds an exact
 value x to binary32 with round-to-nearest-even, gradual underflow and overflow
 to infinity, and ``RNE16`` does the same to binary16. Conversion from FP16 to
 FP32 is exact. A finite value is written as ``(-1)^s * m * 2^q`` with integer
-m: in FP32, ``m = (e != 0)*2^23 + f`` and ``q = max(e, 1) - 150``; in FP16,
+m. In FP32, ``m = (e != 0)*2^23 + f`` and ``q = max(e, 1) - 150``. In FP16,
 ``m = (e != 0)*2^10 + f`` and ``q = max(e, 1) - 25``.
 
 For each output pixel and output channel o the block computes:
@@ -944,7 +1052,7 @@ For each output pixel and output channel o the block computes:
    every product between different lanes is +0 whatever its operands, so a
    special value in one channel never reaches another.
 #. Accumulation. The first pass into an accumulator entry stores the dot
-   product as it is; every later pass adds it with one binary32 addition,
+   product as it is, and every later pass adds it with one binary32 addition,
    ``acc = RNE32(acc + dot)``. Passes follow the loop order: input blocks in
    ascending order (chunk by chunk in the streaming order) and, within an
    input block, taps 0 to 8. In F(4x4) each position round has its own
@@ -953,7 +1061,8 @@ For each output pixel and output channel o the block computes:
    P = 24 of the terms ``A^T[a][i] * M[i][j] * A^T[b][j]`` whose coefficient
    is nonzero. Every coefficient is a signed power of two, so a term is the
    FP32 accumulator value ``M[i][j]`` with its exponent raised by k and its
-   sign changed with the coefficient. In the direct modes the output is the
+   sign changed with the coefficient, for a coefficient of plus or minus
+   2^k. In the direct modes the output is the
    accumulator value.
 #. Post-processing, with y the result of step 4 and bias, scale the FP32
    values of the parameter record:
@@ -971,15 +1080,13 @@ For each output pixel and output channel o the block computes:
    otherwise the largest, with -0 below +0. Average gives
    ``RNE16(RNE32(RNE32(RNE32(a + b) + RNE32(c + d)) * 0.25))``.
 
-Output lanes at or beyond OUT_C are written as 0x0000.
-
 Fused sum
 ^^^^^^^^^
 
 ``FSUM`` adds n terms with one rounding. Each term is NaN, an infinity, or a
 finite value ``(-1)^s * m * 2^q`` with ``0 <= m < 2^P`` (m = 0 is a zero of
 sign s). A product of two FP32 operands has ``m = m_a * m_b``,
-``q = q_a + q_b`` and the sign ``s_a xor s_b``; it is NaN when either
+``q = q_a + q_b`` and the sign ``s_a xor s_b``. It is NaN when either
 operand is NaN or an infinity meets a zero, and otherwise infinite when
 either operand is infinite. The result is found in this order:
 
@@ -1073,6 +1180,10 @@ This costs about 10 cycles from INT8 to FP16 and 14 from FP16 to INT8.
 AXI4 master
 -----------
 
+The DMA moves every load, store and descriptor fetch as INCR bursts of full
+32-byte beats, by the rules below. A load may read more bytes than it uses,
+within the span of its task (see Activations).
+
 .. list-table:: AXI behaviour
    :header-rows: 1
 
@@ -1092,12 +1203,8 @@ AXI4 master
      - W beats follow the order of the AW handshakes; a burst's first W beat is presented only after its AW handshake. WSTRB is all ones except on the partial first and last beats of a run of bytes; bytes outside the moved data are never strobed
    * - Write responses
      - in any order; BREADY is high outside reset
-   * - Reads of extra bytes
-     - a load reads whole aligned beats, within the span of its task given under Activations
    * - Responses
      - OKAY and EXOKAY succeed; SLVERR and DECERR are errors. Every beat of an erroring read burst is still accepted
-   * - Ordering
-     - the block orders its own reads and writes only through the fence: a layer that reads what an earlier layer wrote must set FENCE
 
 Load bursts
 ~~~~~~~~~~~
@@ -1172,37 +1279,43 @@ width is read in whole 16-beat blocks wherever a block spans at most 16 rows
 of the walk. Every beat of a burst lies in the span of its task, so the rule
 for that memory and its errors under Activations covers gap beats as well.
 
-Interrupts
-----------
-
-``o_irq_done`` is ``(DONE & DONE_EN) | (ABORT_DONE & ABORT_DONE_EN)`` and
-``o_irq_error`` is ``ERROR & ERROR_EN``, from IRQ_STATUS and IRQ_ENABLE. Both
-are levels; clear them by writing ones to IRQ_STATUS.
-
 Errors
 ------
 
-An error is an SLVERR or DECERR response to a burst, on a load, a store or a
+An error is an SLVERR or DECERR response to a burst of a load, a store or a
 descriptor fetch, or an invalid descriptor. Each error belongs to the
 descriptor whose task or fetch it was.
 
-- The error of the oldest failing descriptor is the one recorded in
-  ERR_CODE, ERR_INDEX and ERR_ADDR. Until the engine halts, an error of an
-  older descriptor replaces the recorded one. Among errors of one descriptor
-  the first is kept. When two errors arrive in one cycle, the older
-  descriptor's wins, and for one descriptor a read error wins over a write
-  error.
+.. list-table:: Error codes
+   :header-rows: 1
+
+   * - Code
+     - Meaning
+   * - 0
+     - no error
+   * - 1, 2
+     - SLVERR, DECERR on a read of a load task
+   * - 3, 4
+     - SLVERR, DECERR on a write of a store task
+   * - 5, 6
+     - SLVERR, DECERR on a descriptor fetch
+   * - 7
+     - invalid descriptor; ERR_CODE[15:8] gives the number of the first failed check (see Descriptor checks)
+
+When an error arrives, the block records it and stops the failing
+descriptor:
+
+- ERR_CODE, ERR_INDEX and ERR_ADDR record the error of the oldest failing
+  descriptor. Until the engine halts, an error of an older descriptor
+  replaces the recorded one. Among errors of one descriptor the first is
+  kept.
 - Descriptors older than the failing one run to completion, with their
   interrupts.
 - The failing descriptor and every younger one issue no new burst and no new
   task. Their issued bursts drain as in an abort.
 - When every older descriptor has completed and every issued burst has its
-  response, the engine halts: STATUS.HALTED and IRQ_STATUS.ERROR are set and
-  CONS_IDX stays at the failing descriptor.
-- While halted, CTRL.ERR_CLEAR resumes at CONS_IDX, so the failing
-  descriptor is fetched again (you can rewrite it first). CTRL.ABORT instead
-  discards it and every younger one. ERR_CODE, ERR_INDEX and ERR_ADDR keep
-  their values until the next error.
+  response, the engine halts. STATUS.HALTED and IRQ_STATUS.ERROR are set,
+  and CONS_IDX stays at the failing descriptor.
 
 A descriptor younger than one that has failed never reports an error of its
 own. An error that meets an older descriptor's store is thus reported against
@@ -1214,54 +1327,149 @@ and without new bursts, so that the accumulator ends with no open sum. Its
 partial sums are never stored. They are discarded with the rest of the
 failing descriptor's work, and its regions and the memory its stores had
 written hold undefined data. At the halt the queues, the scoreboard and the
-pipelines are clear, as after an abort, so no task of the failing
-descriptor holds a slot. CTRL.ERR_CLEAR reruns the failing descriptor from
-its first task.
+pipelines are clear, as after an abort, so no task of the failing descriptor
+holds a slot.
+
+While the engine is halted you have two ways on:
+
+- CTRL.ERR_CLEAR resumes at CONS_IDX. The failing descriptor is fetched again
+  and rerun from its first task, so you can rewrite it first. Every
+  descriptor behind it is fetched again as well.
+- CTRL.ABORT discards the failing descriptor and every younger one (see
+  Abort).
+
+ERR_CODE, ERR_INDEX and ERR_ADDR keep their values until the next error.
 
 Abort
 -----
 
-Writing CTRL.ABORT sets STATUS.ABORTING. The block then issues no new burst;
-every issued write burst gets all its beats and its response; every read
-beat is accepted and dropped; queues, scoreboard and pipelines clear. When
-nothing is outstanding, CONS_IDX takes the value of PROD_IDX, ABORTING and
-HALTED clear and IRQ_STATUS.ABORT_DONE is set. The engine is then idle and
-fetches the next descriptor that you queue. Layers in progress are not
-finished, even an accumulation over input-channel chunks that has begun, and
-memory written by the aborted layers is undefined. Write PROD_IDX only after the abort has finished:
+Writing CTRL.ABORT sets STATUS.ABORTING. The block then issues no new burst.
+Every issued write burst gets all its beats and its response, every read
+beat is accepted and dropped, and the queues, the scoreboard and the
+pipelines clear. When nothing is outstanding, CONS_IDX takes the value of
+PROD_IDX, ABORTING and HALTED clear and IRQ_STATUS.ABORT_DONE is set. The
+engine is then idle and fetches the next descriptor that you queue.
+
+Layers in progress are not finished, even an accumulation over input-channel
+chunks that has begun, and memory written by the aborted layers is
+undefined. Write PROD_IDX only after the abort has finished, because
 descriptors queued while it runs are discarded with the rest.
 
-A descriptor whose completion falls in the cycle of the ABORT write completes
-normally (CONS_IDX advances and DONE is set if flagged). No descriptor
-completes after that cycle.
+Reset
+-----
+
+The reset is synchronous. ``i_rst_n`` must be low at one or more rising edges
+of the clock, and one edge is enough. A reset returns every register to its
+reset value, empties every queue and pipeline and abandons every AXI
+transaction. The contents of the scratchpad, the weight buffer and the
+parameter buffer are undefined after reset. While ``i_rst_n`` is low,
+``o_apb_pready``, every AXI valid output, ``o_axi_rready`` and
+``o_axi_bready`` are low, so no port accepts a transfer. An APB access whose
+setup phase falls in the first cycle after ``i_rst_n`` rises completes
+normally.
+
+The block has one reset domain, and its AXI port belongs to it. You must
+reset the AXI interconnect's slave port together with the block, because
+responses to bursts issued before a reset cannot be matched afterwards. To
+stop the block in mid-traffic without resetting the interconnect, write
+CTRL.ABORT, wait for IRQ_STATUS.ABORT_DONE (or STATUS.BUSY low), and only
+then assert reset.
 
 Where requests meet
 -------------------
 
-.. list-table:: Concurrent requests
+The tables give the outcome wherever two requests can meet on one register,
+descriptor, buffer or memory location. Where a section above holds the rule,
+the table names it.
+
+.. list-table:: Registers
    :header-rows: 1
 
    * - Case
      - Outcome
-   * - APB write and hardware update of one register in one cycle
-     - as in Simultaneous updates above
-   * - EVENT_SET and a descriptor waiting on that flag
-     - the descriptor starts in the next cycle at the earliest and consumes the flag
-   * - EVENT_CLR of a flag that a completing descriptor sets
+   * - W1C write of an IRQ_STATUS bit in the cycle that the block sets it
+     - the bit stays set
+   * - IRQ_ENABLE written in the cycle that an IRQ_STATUS bit is set
+     - the interrupt outputs follow their formula in every cycle (see Interrupts)
+   * - EVENT_CLR of a flag in the cycle that a completing descriptor sets it
      - the flag stays set
-   * - ABORT in the cycle a descriptor completes
-     - the descriptor completes; every later one is aborted
-   * - Errors on two bursts in one cycle
-     - the older descriptor's error is recorded; for one descriptor the read error
-   * - Error on a younger descriptor while an older one stores
-     - the older one completes; if it fails later, its error replaces the younger one's and the engine halts at the older one
-   * - A new layer whose regions overlap an older layer's
-     - the new layer's first task waits until no queued or running task of an older layer uses an overlapping region; resident tensors count as regions
-   * - A layer that reads memory an older layer writes
-     - defined only with FENCE set on the reader
-   * - A layer that reads a resident tensor that an older layer writes, without FENCE
-     - defined by the region wait: the reader's first task waits until no task of the writer that stores into the tensor is queued or running, so it reads the tensor as written
+   * - EVENT_SET of a flag in the cycle that a starting descriptor consumes it
+     - the flag stays set, because the descriptor consumed the earlier setting. In every cycle the new value is ``((old & ~consumed) & ~clr) | hw_set | set``
+   * - EVENT_SET of a flag that a waiting descriptor needs
+     - the descriptor starts in the next cycle at the earliest, and consumes the flag
+   * - CNT_CLEAR in a cycle in which a counter counts
+     - the clear wins
+   * - APB read in the cycle of a hardware update of the register
+     - the read returns the value before the update (see APB registers)
+   * - RING_BASE_LO, RING_BASE_HI or RING_SIZE written while CTRL.ENABLE or STATUS.BUSY is set
+     - the write is ignored (see APB registers)
+   * - ABORT and ERR_CLEAR in one CTRL write
+     - the abort starts and ERR_CLEAR is ignored
+   * - ERR_CLEAR while STATUS.HALTED is clear
+     - ignored, also while an error is recorded and its descriptor still drains
+   * - ABORT while an abort runs
+     - ignored
+
+.. list-table:: Ring and descriptors
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - PROD_IDX written during an abort, up to and including the cycle in which the abort ends
+     - the write takes effect, and the descriptors it queues are discarded when the abort ends, because CONS_IDX then takes the new PROD_IDX
+   * - ABORT in the cycle that a descriptor completes
+     - the descriptor completes (CONS_IDX advances, and DONE is set if flagged). No descriptor completes after that cycle
+   * - An error of a descriptor in the cycle of its completion
+     - the descriptor fails and does not complete
+   * - CTRL.ENABLE cleared while descriptors are queued or running
+     - no new fetch starts. Descriptors already fetched, or whose fetch has begun, still run (see Descriptor ring)
+   * - A ring entry changed after its fetch has started
+     - the fetched copy runs (see Descriptor ring)
+   * - CTRL.ERR_CLEAR for a failing descriptor with EVENT_WAIT set
+     - its first start consumed the flags, so the rerun waits for them again. The same holds for younger descriptors that had started. Set the flags again, or rewrite the descriptors
+   * - Abort or error halt while event flags are set
+     - EVENT keeps its value. Flags consumed by discarded descriptors stay clear, and those descriptors set no flags
+
+.. list-table:: Errors and abort
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Errors of two bursts in one cycle
+     - the older descriptor's error is recorded, and for one descriptor the read error
+   * - An invalid descriptor and a burst error in one cycle
+     - the older descriptor's error is recorded
+   * - An error on a younger descriptor while an older one stores
+     - the older one completes. If it fails later, its error replaces the younger one's and the engine halts at the older one (see Errors)
+   * - ABORT after an error is recorded and before the halt
+     - the abort takes over. The engine does not halt, IRQ_STATUS.ERROR is not set, ABORT_DONE is, and ERR_CODE, ERR_INDEX and ERR_ADDR keep the recorded error. If the halt falls in the cycle of the ABORT write, the engine halts and the abort then runs as from a halt
+   * - An error of a burst that drains during an abort
+     - not recorded
+   * - ABORT while halted
+     - the failing descriptor and every younger one are discarded (see Errors)
+   * - ERR_CLEAR and a new error
+     - cannot meet, because nothing is in flight while the engine is halted
+   * - Reset during bursts
+     - every transaction is abandoned, and the slave port must be reset with the block (see Reset)
+
+.. list-table:: Scratchpad and memory
+   :header-rows: 1
+
+   * - Case
+     - Outcome
    * - Two units on one scratchpad bank in one cycle
-     - one is granted; the order is free and costs cycles, never data
-   * - PROD_IDX written during an abort
-     - discarded when the abort ends
+     - one is granted. The order is free and costs cycles, never data
+   * - A load into a region that compute, post-processing or a store still reads, in the same layer or a neighbouring band
+     - the load waits (see Layers in flight)
+   * - A new layer whose regions or resident tensors overlap an older layer's
+     - the region wait holds the new layer's first task (see Layers in flight)
+   * - A layer that reads a resident tensor that an older layer writes, without FENCE
+     - the reader sees the tensor as written (see Resident tensors)
+   * - A region of a layer that overlaps a resident tensor while the tensor is in use
+     - not allowed (see Resident tensors). The tensor's contents are then undefined
+   * - A layer's source tensor and its own destination tensor share scratchpad words
+     - the checks do not refuse it. The order of the layer's loads and stores of those words is free, so the data read there is undefined
+   * - A layer's output in memory overlaps bytes that the same layer reads and uses (input, residual, weights or parameters)
+     - the order of the layer's loads and stores of those bytes is free, so the data read there is undefined
+   * - Two layers access the same memory bytes and at least one of them writes
+     - the order is free unless the younger layer has FENCE set. With FENCE, every access of the older layers is complete, write responses included, before the younger one starts (see Fence and events)
