@@ -1,5 +1,5 @@
 Polder-NPU microarchitecture
-===========================
+============================
 
 Polder-NPU is built from nine units around three in-order task queues. The
 command processor fetches descriptors and hands them to the tiler. The tiler
@@ -12,7 +12,7 @@ through at one a cycle.
 
 .. code-block:: text
 
-    APB4 --> pnp_cmd --descriptor--> pnp_seq (tiler, sequencer, scoreboard)
+    APB4 --> pnp_cmd --descriptor--> pnp_seq (checks, tiler, compute sequencer, scoreboard)
                |  ^                    | loads, stores        | steps, weight requests, jobs
         fetch  v  | beats              v                      v
     AXI4 <--> pnp_dma <-----------> pnp_spad (16 banks, weight and parameter buffers)
@@ -25,52 +25,74 @@ through at one a cycle.
 
 The shared types live in ``pnp_pkg``: the decoded descriptor, the DMA task,
 the array step, the weight request and the drain job and beat. Every unit
-connects to its neighbours only through these types, so each can be tested
-alone against models of the others.
+connects to its neighbours only through these types, so you can test each
+unit alone against models of the others. The behaviour seen at the ports is
+specified in the interface specification. This document describes how the
+units produce it.
 
 Units
 -----
 
 .. list-table::
    :header-rows: 1
+   :widths: 12 28 60
 
    * - Unit
+     - Sub-modules
      - Job
    * - ``pnp_cmd``
+     - ``pnp_cmd_count64``, ``pnp_cmd_satcount``
      - APB registers, ring fetch with one descriptor prefetched, fence and event waits, completion and error bookkeeping, abort control, counters
    * - ``pnp_dma``
+     - ``pnp_dma_walk``, ``pnp_dma_ldrow``, ``pnp_dma_rd``, ``pnp_dma_ldalign``, ``pnp_dma_strow``, ``pnp_dma_stalign``, ``pnp_dma_wr``, ``pnp_dma_spr``, ``pnp_dma_spw``, ``pnp_dma_errq``
      - AXI read engine (16 slots, 8 KiB read buffer, in-order retirement through one byte realigner with pad insertion), write engine (8 slots, staged bursts, strobes), descriptor fetch, error capture
    * - ``pnp_spad``
-     - 16 single-ported activation banks with per-bank arbitration, the weight buffer (two halves, even and odd banks) and the parameter buffer
+     - ``pnp_spad_arb``, ``pnp_spad_wbuf``, ``pnp_spad_pbuf``
+     - 16 single-ported activation banks with per-bank arbitration, the weight buffer (two halves) and the parameter buffer
    * - ``pnp_seq``
-     - descriptor checks, loop nest, task queues, compute sequencer, scoreboard, cross-layer region wait
+     - ``pnp_seq_check``, ``pnp_seq_tiler``, ``pnp_seq_strip``, ``pnp_seq_payload``, ``pnp_seq_comp``, ``pnp_seq_sb``, ``pnp_seq_mul``
+     - descriptor checks and layer geometry, cross-layer region wait, loop nest, task queues, compute sequencer, scoreboard
    * - ``pnp_itx``
-     - column-window line buffer, im2col windows, B^T d B, lane masking
+     - ``pnp_itx_fetch``, ``pnp_itx_window``, ``pnp_itx_fp``, ``pnp_itx_lane``
+     - column-window line buffer, im2col windows, B^T d B in INT8 and FP16, lane masking
    * - ``pnp_ktx``
-     - weight-set extraction and (2G) g (2G)^T, shadow-set writes, weight sums for the zero-point term
+     - ``pnp_ktx_set``, ``pnp_ktx_fp``, ``pnp_ktx_lane``, ``pnp_ktx_sum``, ``pnp_ktx_csa``, ``pnp_ktx_add``
+     - weight-set extraction, (2G) g (2G)^T in INT8 and G g G^T in FP16, shadow-set writes, weight sums for the zero-point term
    * - ``pnp_mac``
-     - 16 groups of 8x8 multipliers with two stages, double-buffered weight registers, adder trees
+     - ``pnp_mac_group``, ``pnp_mac_cell``
+     - 16 groups of 8x8 multipliers with two stages, double-buffered weight registers, INT8 adder trees and FP16 fused dot products
    * - ``pnp_acc``
-     - two accumulator buffers with one read-modify-write a cycle, drain, A^T M A
+     - ``pnp_acc_update``, ``pnp_acc_intx``, ``pnp_acc_fpx``, ``pnp_acc_fsum``
+     - two accumulator buffers with one read-modify-write a cycle, drain, A^T M A in INT8 and FP32
    * - ``pnp_vpu``
+     - ``pnp_vpu_bq``, ``pnp_vpu_ctx``, ``pnp_vpu_lane``, ``pnp_vpu_fp_lane``, ``pnp_vpu_pack``, ``pnp_vpu_pool``, ``pnp_vpu_oq``
      - zero-point term, bias, requantization, residual, activation, output zero point, pooling, writes to the OUT region
+
+Common blocks sit beside the units: the FIFO ``pnp_fifo``, the FP32 adder,
+multiplier and normalize-and-round stage (``pnp_fp_add``, ``pnp_fp_mul``,
+``pnp_fp_norm``, with helpers in ``pnp_fp_pkg``) and the RAM wrappers.
 
 Flow of one layer
 -----------------
 
-The command processor hands a decoded descriptor to the tiler once its fence
-and event waits are met. The tiler checks it, then walks the loop nest of the
-interface specification and pushes tasks into four queues:
+The command processor hands a decoded descriptor to the sequencer once its
+fence and event waits are met. The sequencer checks it and works out the
+layer's geometry, then holds it until the region wait lets it start (see
+Layers in flight). The tiler then walks the loop nest of the interface
+specification and pushes tasks into three queues:
 
-- loads (DMA read engine): input bands with their padding box, residual
-  bands, weight groups or chunks, parameter records, and in the streaming
-  order with KEEP clear the batch's input rows of each chunk;
-- stores (DMA write engine): the band's output box, clipped to the image;
-- weight requests (kernel transform): one per pass;
-- steps (input transform): one per tile and pass, with idle steps that pad
-  short passes.
+- loads for the DMA read engine: input bands with their padding box,
+  residual bands, weight groups or chunks, parameter records, and in the
+  streaming order with KEEP clear the batch's input rows of each chunk;
+- compute tasks, each one batch, one output block and one chunk of input
+  blocks;
+- stores for the DMA write engine: the band's output box, clipped to the
+  image.
 
-A drain job per accumulation goes to the accumulator, which hands it to the
+The compute sequencer takes each compute task and issues a weight request to
+the kernel transform for every pass, and a step to the input transform for
+every tile of a pass, with idle steps that pad short passes. It sends one
+drain job per accumulation to the accumulator, which hands it to the
 post-processing with the first beat of the drain.
 
 The head of each queue waits on the scoreboard until its slots are in the
@@ -91,32 +113,38 @@ Scoreboard
      - FREE, USER (drain writes), READY (full) after the last drain write of the band, DMA (storing), FREE after the store's last scratchpad read
 
 An IN slot with a band's whole input (the resident order, and the streaming
-order with KEEP) serves every task of the band: the band's first task
-claims it from READY, the later ones find it in USER, and the retire of the
-band's last task frees it. With KEEP clear each chunk's input rows have
-their own IN slot, which its one task claims and frees. In the streaming
-order the chunks' weights alternate between WGT0 and WGT1, so the next
-chunk's weights, also those of the next output block's first chunk, load
-while the current chunk computes; balanced chunk sizes keep that load shorter
-than the computation it hides behind.
+order with KEEP) serves every task of the band. The band's first task claims
+it from READY, the later ones find it in USER, and the retire of the band's
+last task frees it. With KEEP clear each chunk's input rows have their own IN
+slot, which its one task claims and frees. In the streaming order the
+chunks' weights alternate between WGT0 and WGT1, so the next chunk's weights,
+also those of the next output block's first chunk, load while the current
+chunk computes. Balanced chunk sizes keep that load shorter than the
+computation it hides behind.
 
 The parameter halves have their own slots. In the resident order a group's
-parameters are freed after the group's last drain; in the streaming order
+parameters are freed after the group's last drain. In the streaming order
 each output block's parameters alternate between the halves and are freed
-after that block's drain. So a load of the next block's parameters can never
-overwrite records that a drain still reads.
+after that block's drain. A load of the next block's parameters therefore
+never overwrites records that a drain still reads.
 
 Each queue is in order and the tiler emits tasks in program order with one
 band of lookahead, so every wait is on a task that is earlier in another
 queue, and the queues cannot deadlock.
 
-A new layer's first task waits until no queued or running task of an older
-layer uses a region that overlaps one of the new layer's regions. Each
-region's extent is the one that the descriptor checks size, so a streaming
-input with KEEP counts with all its IB planes. A slot that
-is FREE but still has a queued user (for example an OUT slot whose next band
-has not started to drain) counts as in use, so a later layer cannot load into
-a region that an older layer is about to write.
+Layers in flight
+----------------
+
+The sequencer keeps a table of up to four started layers, each with the
+scratchpad extents of its six regions and two resident tensors, and retires
+them in ring order as their last stores complete. A checked layer is
+compared with every layer in the table, one entry a cycle. If any of its
+extents overlaps an extent of a layer in the table, it waits until that
+layer has left the table, which is when the layer has completed. This is
+stricter than the interface specification's region wait requires, and costs
+overlap at such layer boundaries. Each extent is the one that the
+descriptor checks size, so a streaming input with KEEP counts with all its IB
+planes.
 
 Compute pipeline
 ----------------
@@ -137,8 +165,8 @@ the sequencer guarantees by padding short passes with idle steps.
 
 When the last step of an accumulation has been written, the buffer drains
 one row a cycle while the other buffer accumulates. In direct modes a row is
-16 pixels and gives four beats of 4 pixels by 8 lanes; in F(2x2) a row is one
-tile and the output transform gives one beat of 2x2 pixels. The
+16 pixels and gives four beats of 4 pixels by 8 lanes. In F(2x2) a row is one
+tile, and the output transform gives one beat of 2x2 pixels. The
 post-processing takes one beat a cycle. If a drain is still running when the
 other buffer completes, the sequencer holds the next accumulation's first
 step.
@@ -147,17 +175,18 @@ FP16 datapath
 -------------
 
 An FP16 step holds the array for four cycles. The input transform copies the
-whole window, then feeds two lanes a cycle through two exact transform lanes
-(fixed point in units of 2^-24, rounded once to FP32), so V is complete at
-the end of the step. F(4x4) fetches its 6x6 window in three beats and reuses
-the two columns that neighbouring tiles share, and delivers the round's 16
-positions (4 in round 2, the other groups carry +0).
+whole window, then feeds two lanes a cycle through two exact transform lanes,
+whose results are rounded once to FP32, so V is complete at the end of the
+step. F(4x4) fetches its 6x6 window in three beats, reuses the two columns
+that neighbouring tiles share, and delivers the round's 16 positions (4 in
+round 2, where the other groups carry +0). The kernel transform forms each
+element of G g G^T exactly from its nonzero terms and rounds it once to FP32.
 
 In the array each group works as 2 output channels by 8 lanes. Four 12x12
 cells in unsigned mode form one 24x24 significand multiplier, and the eight
 products of a channel go through one fused sum with three guard bits and a
-jammed sticky bit. The array collects the eight channels of a step and hands
-the accumulator one row, as in INT8.
+jammed sticky bit, rounded once to FP32. The array collects the eight
+channels of a step and hands the accumulator one row, as in INT8.
 
 The accumulator adds FP32 dot products with one rounding per update. In
 F(4x4) a batch has 16 tiles, and tile t of round r uses row ``16*r + t``, so
@@ -169,20 +198,31 @@ At a change of format between consecutive layers the sequencer holds the
 first step of the new format until every step of the old one has left the
 array, so the two latencies never meet at the accumulator.
 
-The post-processing runs both formats through lanes of the same depth, 19
-cycles. In the FP16 lanes and the FP16 pooling every FP32 adder and
-multiplier normalizes its result in one stage and rounds it in the next, and
-the INT8 lanes wait at their end to match. The accumulator's adders normalize
-and round in a single stage. A beat of the other format still waits until the
-lanes and both packers are empty, because FP16 pooling takes longer than INT8
-packing, so words reach the output queue in beat order.
+Post-processing
+---------------
+
+The post-processing takes drain beats in job order. Each of its two job
+contexts holds the parameter records of one drain job's output block and its
+zero-point term (the bias minus ZP_IN times the weight sum), which it sets up
+while the job before still drains. A beat waits in the beat queue until its
+context is ready and its residual words have been read from the RES region.
+The residual scale and the leaky slope are the same for every beat of a
+layer.
+
+Both formats run through lanes of the same depth (19 cycles), so words reach
+the output queue in beat order. In the FP16 lanes and the FP16 pooling every
+FP32 adder and multiplier normalizes its result in one stage and rounds it in
+the next, and the INT8 lanes wait at their end to match. The accumulator's
+adders normalize and round in a single stage. A beat of the other format
+still waits until the lanes and both packers are empty, because FP16 pooling
+takes longer than INT8 packing.
 
 Scratchpad
 ----------
 
 Each of the 16 activation banks grants one access a cycle. Requesters
-present per-lane requests with a word address; the grant is combinational and
-read data arrives a fixed two cycles later. At each bank, lanes that have
+present per-lane requests with a word address. The grant is combinational
+and read data arrives a fixed two cycles later. At each bank, lanes that have
 lost 8 cycles in a row win first, whichever unit they belong to, then the
 input transform's lanes, then the others. Within a class the lane that has
 waited longest wins, then the lowest lane number (input transform,
@@ -208,13 +248,13 @@ slots, and its data comes back through the byte realigner.
 The row walker emits one row of the box a cycle. The row splitter works out
 which beats of memory each row needs and decides, one row ahead, whether the
 next row shares the current burst under the rules of the interface
-specification (Load bursts). It queues each row twice: a burst entry for the
-generator and a compact entry of 12 bits (shift, gap, reuse and flags) for the
-realigner. The realigner's queue holds 256 rows, so that rows of 56 bytes
-still keep all 16 read slots busy. The splitter hands a row on only when it
-knows the next one, and a burst serves at most 16 rows of the walk, so the
-rows of the burst still open never fill the realigner's queue, and a marker
-entry closes a burst that pad rows leave open.
+specification (Load bursts). It queues each row twice, as a burst entry for
+the generator and as a compact entry of 12 bits (shift, gap, reuse and flags)
+for the realigner. The realigner's queue holds 256 rows, so that rows of 56
+bytes still keep all 16 read slots busy. The splitter hands a row on only
+when it knows the next one, and a burst serves at most 16 rows of the walk,
+so the rows of the burst still open never fill the realigner's queue. A
+marker entry closes a burst that pad rows leave open.
 
 The generator cuts each row at 512-byte block ends and adds a joining row to
 the open burst. A closed burst takes one of 16 read slots of 512 bytes at
@@ -230,21 +270,22 @@ beats) and takes a shared first beat from the row before when both rows are
 in one burst. A row that starts a burst of its own reads its first beat
 there, even when the row before ended in the same beat. A held beat per
 source lets the first chunk of a row take two beats, so rows follow each
-other without an idle cycle, and the realigner writes one chunk of two
+other without an idle cycle. The realigner writes one chunk of two
 scratchpad words a cycle, with pad pixels for columns and rows outside the
 image. A row whose beats outnumber its chunks costs one more cycle, because
 the read buffer delivers one beat a cycle.
 
 The write engine reads whole words from the OUT region, shifts them to the
 destination bytes and stages a burst before it issues AW, so W never waits on
-the scratchpad once a burst is issued.
+the scratchpad once a burst is issued. Errors from both engines pass through
+one queue, the read error first when both arrive in one cycle.
 
 Errors, abort and reset
 -----------------------
 
 The DMA reports each SLVERR or DECERR with the descriptor index of its task.
 The command processor keeps the error of the oldest failing descriptor and
-drives a drop index: units issue nothing more for that descriptor or any
+drives a drop index. Units issue nothing more for that descriptor or any
 younger one, finish what they issued, and report idle. Once every older
 descriptor has completed, the command processor halts and pulses a clear
 that returns queues, scoreboard and pipelines to their reset state. Abort
@@ -256,4 +297,5 @@ an accumulation unfinished, because the DMA takes no task while the abort runs.
 Its accumulator buffer and drain job then wait for the clear.
 
 There is one clock and one synchronous reset. The AXI port is reset with the
-block.
+block, and the top level holds PREADY and every AXI valid and ready output
+low while the reset input is low.
