@@ -1,10 +1,11 @@
 # Polder-NPU
 
-Polder-NPU is a Winograd convolution accelerator for an ADAS vision SoC. It
-runs one convolution layer per descriptor from a ring in memory, with 1,024
-INT8 multiply-accumulate cells (256 FP16 multipliers with FP32 accumulation),
-a 1 MiB activation scratchpad, a 256 KiB weight buffer, a 256-bit AXI4 master
-and an APB4 register slave.
+Polder-NPU is a Winograd convolution accelerator for the vision engine of an
+ADAS SoC. It runs one convolution layer per descriptor from a ring in memory,
+with 1,024 INT8 multiply-accumulate cells (256 FP16 multipliers with FP32
+accumulation), a 1 MiB activation scratchpad, a 256 KiB weight buffer, a
+256-bit AXI4 master and an APB4 register slave. This is release 1.0 of the
+block.
 
 ```
  APB4 --> pnp_cmd --descriptor--> pnp_seq (tiler, sequencer, scoreboard)
@@ -21,30 +22,28 @@ and an APB4 register slave.
 
 ## Features
 
-Working today, each exercised by the tests of `make test`:
-
-- APB4 registers, descriptor ring with prefetch, fence and event flags,
-  completion and error interrupts, cycle, MAC-busy and stall counters.
-- INT8 layers in direct 3x3 (stride 1 and 2), Winograd F(2x2,3x3),
+- Per-layer choice of INT8 direct 3x3 (stride 1 and 2), Winograd F(2x2,3x3),
   depthwise 3x3 (stride 1 and 2), 1x1 (stride 1 and 2) and matrix multiply,
-  bit-exact against the reference model; INT8 Winograd output equals direct
-  output.
-- Padding from the zero point, partial right and bottom tiles, channel counts
-  that are not multiples of eight, up to 8,192 input channels.
-- Requantization, ReLU, ReLU6, leaky ReLU, residual add, 2x2 max and average
-  pooling.
-- Resident and streaming loop orders, several bands and weight groups, layers
-  chained through the scratchpad.
-- SLVERR and DECERR reported against their descriptor, invalid-descriptor
-  checks, abort, reset in mid-traffic.
-- FP16 layers in every mode: direct 3x3 (stride 1 and 2), F(2x2,3x3),
-  F(4x4,3x3), depthwise, 1x1 and matrix multiply, with exact transforms
-  rounded once to FP32, fused dot products, FP32 accumulation and output
-  transforms, FP16 post-processing and pooling; bit-exact against the model,
-  with infinities, NaNs and subnormals.
-- Column strips for layers too wide for the scratchpad regions.
+  and of the same modes in FP16 together with Winograd F(4x4,3x3).
+- INT8 Winograd output bit-identical to INT8 direct output, with an exact
+  kernel transform on chip. FP16 transforms rounded once to FP32, fused dot
+  products and FP32 accumulation, with infinities, NaNs and subnormals.
+- Asymmetric INT8 activations with padding from the zero point, symmetric
+  per-channel INT8 weights, partial right and bottom tiles, channel counts
+  that are not multiples of eight, and up to 8,192 input channels.
+- Bias, requantization, ReLU, ReLU6, leaky ReLU, residual add, 2x2 max and
+  average pooling, INT8 or FP16 output.
+- Resident and streaming loop orders, column strips for wide layers, and
+  layers chained through the scratchpad.
+- Descriptor ring with prefetch, fence and event flags, completion and error
+  interrupts, cycle, MAC-busy and stall counters, abort.
+- AXI4 DMA with 16 read and 8 write bursts in flight, reads returned out of
+  order, unaligned 3-D boxes, and SLVERR and DECERR reported against their
+  descriptor.
 
-Open items are in `doc/known_issues.rst`.
+Every feature of the requirements is built and bit-exact against the
+reference model. Open items and measured limits are in
+`doc/known_issues.rst`.
 
 ## Measured results
 
@@ -63,122 +62,127 @@ Open items are in `doc/known_issues.rst`.
 | FP16 F(4x4) on that layer, longest time from a swap to the next full weight set, against the pass from swap to swap | none | 32 cycles against 57 (14-tile batches) | `make perf` |
 | FP16 F(4x4) with late weight requests (64x16x32 to 16, 16-tile passes, 200-cycle reads), array busy and longest swap to full set | none | 42.3% (8,399 idle of 14,543 cycles), 501 cycles | `fp16_f4_late_wset` in `make test` |
 | 7x7x2,048-to-512 INT8 F(2x2) in the streaming order with KEEP clear, array busy | none | 29.70% of 892,228 cycles | `make perf` |
-| 28x28x128-to-128 INT8 F(2x2), resident order, 150-cycle reads, ready low on 20% of cycles: cycles, array busy from first to last tile, DMA read bytes against the layer's least | none | 58,692; 98.16% (50,176 of 51,114); 419,072 against 249,856 bytes (1.68 times) | `make perf-deep` |
-| 28x28x128-to-128 INT8 direct, resident order, 150-cycle reads, ready low on 20% of cycles: cycles, array busy from first to last tile, DMA read bytes against the layer's least | none | 138,015; 99.98% (129,024 of 129,055); 399,616 against 249,856 bytes (1.60 times) | `make perf-deep` |
-| 14x14x256-to-256 INT8 F(2x2), resident order, 150-cycle reads, ready low on 20% of cycles: cycles, array busy from first to last tile, DMA read bytes against the layer's least | none | 59,342; 99.94% (50,176 of 50,207); 931,488 against 644,096 bytes (1.45 times) | `make perf-deep` |
-| 14x14x256-to-256 INT8 direct, resident order, 150-cycle reads, ready low on 20% of cycles: cycles, array busy from first to last tile, DMA read bytes against the layer's least | none | 138,045; 99.98% (129,024 of 129,055); 866,848 against 644,096 bytes (1.35 times) | `make perf-deep` |
-| 7x7x512-to-512 INT8 F(2x2), resident order, 150-cycle reads, ready low on 20% of cycles: cycles, array busy from first to last tile, DMA read bytes against the layer's least | none | 141,693; 48.72% (65,536 of 134,510); 3,167,360 against 2,392,576 bytes (1.32 times) | `make perf-deep` |
-| 7x7x512-to-512 INT8 F(2x2), streaming order with KEEP, 150-cycle reads, ready low on 20% of cycles: cycles, array busy from first to last tile, DMA read bytes against the layer's least | none | 118,827; 58.26% (65,536 of 112,494); 2,400,384 against 2,392,576 bytes (1.00 times) | `make perf-deep` |
-| 7x7x512-to-512 INT8 direct, resident order, 150-cycle reads, ready low on 20% of cycles: cycles, array busy from first to last tile, DMA read bytes against the layer's least | none | 413,723; 63.64% (258,048 of 405,500); 3,164,544 against 2,392,576 bytes (1.32 times) | `make perf-deep` |
-| 7x7x2,048-to-512 INT8 F(2x2), streaming order with KEEP, 150-cycle reads, ready low on 20% of cycles: cycles, array busy from first to last tile, DMA read bytes against the layer's least | none in the requirements; project aim within 10% of the 71.1% weight-read bound, at least 64.0% | 441,260; 61.29% (262,144 of 427,696); 9,552,416 against 9,545,728 bytes (1.00 times); aim not met | `make perf-deep` |
-| 7x7x2,048-to-512 INT8 direct, streaming order with KEEP, 150-cycle reads, ready low on 20% of cycles: cycles, array busy from first to last tile, DMA read bytes against the layer's least | none | 1,639,334; 63.64% (1,032,192 of 1,622,012); 9,557,408 against 9,545,728 bytes (1.00 times) | `make perf-deep` |
-| Two chained 14x14x256-to-256 INT8 F(2x2) layers, the second reading the first's output from the scratchpad with FENCE, 150-cycle reads, ready low on 20% of cycles: cycles, array busy, idle array cycles at the boundary, DMA read bytes | none | 117,124; 92.43% (100,352 of 108,576), first layer 99.94% (50,176 of 50,207); second layer 99.94% (50,176 of 50,207); 8,162 idle cycles at the boundary; 1,455,616 against 1,238,016 bytes (1.18 times) | `make perf-deep` |
 
-Synthesis and layout results are in `doc/known_issues.rst`. The full-size
-design synthesizes unit by unit and is timed whole by `make synth`: every
-path of the layout estimate meets 400 MHz at the slow corner, but the timing
-of the whole design misses it by 121 ps, in the FP16 post-processing's leaky
-slope multiplier. On the release RTL, `make pnr` and `make equiv` pass for
-cmd, the DMA, the scratchpad, seq, ktx, the MAC array and the accumulator,
-and `make pnr` for itx, whose proof ran out of its time budget without an
-answer. The MAC array is laid out with 2 of its 16 position groups
-(`POSITION_GROUPS` in `syn/pnp_mac.mk`), because the whole array is estimated
-at an hour and 16 GB of layout. Its control still drives groups placed apart,
-so the nets from the control to every group are timed. Every other unit but
-the scratchpad (below) is laid out whole. The post-processing passed `make
-pnr` only on the RTL before its last change. `make gls` runs the synthesized
-netlist from X through reset and one top-level case.
+Deep and narrow INT8 layers, all from `make perf-deep`, with 150-cycle reads
+and ready low on 20% of cycles. Array busy counts from the first to the last
+tile, and the read bytes are compared with the least that the layer needs.
 
-The scratchpad is laid out at a quarter of its size, with `LINES` 1024 and
-`WBUF_WORDS` 1024 set in `syn/pnp_spad.mk` (88 macros in place of 328), from
-the same RTL, constraints and layout settings as the full size. At full size
-the global route ended with about a tenth of the die over capacity, in the
-channels where the read-data pins of two banks of 16 macros meet, so the full
-size was not laid out to the end. `doc/known_issues.rst` gives the figures.
+| Layer | Order | Cycles | Array busy | DMA read bytes against the least |
+|---|---|---|---|---|
+| 28x28x128-to-128 F(2x2) | resident | 58,692 | 98.16% (50,176 of 51,114) | 419,072 against 249,856 (1.68 times) |
+| 28x28x128-to-128 direct | resident | 138,015 | 99.98% (129,024 of 129,055) | 399,616 against 249,856 (1.60 times) |
+| 14x14x256-to-256 F(2x2) | resident | 59,342 | 99.94% (50,176 of 50,207) | 931,488 against 644,096 (1.45 times) |
+| 14x14x256-to-256 direct | resident | 138,045 | 99.98% (129,024 of 129,055) | 866,848 against 644,096 (1.35 times) |
+| 7x7x512-to-512 F(2x2) | resident | 141,693 | 48.72% (65,536 of 134,510) | 3,167,360 against 2,392,576 (1.32 times) |
+| 7x7x512-to-512 F(2x2) | streaming with KEEP | 118,827 | 58.26% (65,536 of 112,494) | 2,400,384 against 2,392,576 (1.00 times) |
+| 7x7x512-to-512 direct | resident | 413,723 | 63.64% (258,048 of 405,500) | 3,164,544 against 2,392,576 (1.32 times) |
+| 7x7x2,048-to-512 F(2x2) | streaming with KEEP | 441,260 | 61.29% (262,144 of 427,696) | 9,552,416 against 9,545,728 (1.00 times) |
+| 7x7x2,048-to-512 direct | streaming with KEEP | 1,639,334 | 63.64% (1,032,192 of 1,622,012) | 9,557,408 against 9,545,728 (1.00 times) |
+| Two chained 14x14x256-to-256 F(2x2), the second reading the first's output from the scratchpad with FENCE | resident | 117,124 | 92.43% (100,352 of 108,576), each layer 99.94% (50,176 of 50,207), 8,162 idle cycles at the boundary | 1,455,616 against 1,238,016 (1.18 times) |
 
-## Documents
+The requirements set no figure for these layers. For the 7x7x2,048-to-512
+F(2x2) layer the project aims at coming within 10% of the 71.1% that its
+weight reads allow, at least 64.0%, and that aim is not met.
 
-- `doc/interface.rst`: everything seen at the ports and registers, the
-  descriptor, memory formats, tiling and numerics. Verify against this.
-- `doc/architecture.rst`: the units and what passes between them.
-- `doc/design_review.rst`: findings of the plan reviews and the tests that cover them.
-- `doc/known_issues.rst`: every failing test, missed target and missing feature.
-- `sw/pnp_regs.h`: the register map and descriptor layout for software.
-- `tools/README.rst`: which tool runs each step, and their versions.
+## Synthesis and layout
+
+The full-size design is synthesized unit by unit and timed whole by
+`make synth`. It misses 400 MHz at the slow corner by 121 ps, in the FP16
+post-processing's leaky slope multiplier, while every path of the layout
+estimate meets the clock. `make pnr` lays out each unit and `make equiv`
+proves each routed netlist equal to its RTL. On the release RTL both pass
+for the command processor, the DMA, the scratchpad, the sequencer, the kernel
+transform, the MAC array and the accumulator. The input transform passes
+`make pnr`, but its proof ended without an answer, and the post-processing
+passed `make pnr` only on the RTL before its last change. `make gls` runs the
+synthesized netlist from X through reset and one top-level case.
+
+Two units are laid out at reduced size, from the same RTL, constraints and
+layout settings as the full size. The MAC array has 2 of its 16 position
+groups (`POSITION_GROUPS` in `syn/pnp_mac.mk`), because the whole array is
+estimated at an hour and 16 GB of layout. Its control still drives groups
+placed apart, so the nets from the control to every group are timed. The
+scratchpad has a quarter of its
+size (`LINES` 1024 and `WBUF_WORDS` 1024 in `syn/pnp_spad.mk`), because the
+full size did not route. Every other unit is laid out whole.
+`doc/known_issues.rst` gives every figure.
 
 ## Running
 
 ```
-make lint     # Verilator -Wall and slang on the shipped file list
-make elab     # synthesis lint: no latch, loop, undriven or multiply driven net
-make test     # generates the model's cases, runs the model checks and every testbench
-make formal   # SymbiYosys proofs of descriptor ordering and scoreboard ownership
-make coverage # line, branch and cover-point coverage under Verilator
-make mutants  # the mutant table against each unit's tests
-make perf     # the throughput targets on the 56x56x64-to-64 layer, and the FP16 figures
-make accuracy # the FP16 accuracy targets, on RTL runs and through the model
-make synth    # full-size synthesis at the slow corner (outside CI)
-make pnr      # layout of each unit, with `make equiv` for netlist equivalence (outside CI)
-make gls      # netlist simulation after make synth: reset from X and one top-level case (outside CI)
+make lint       # Verilator -Wall and slang on the shipped file list
+make elab       # synthesis lint: no latch, loop, undriven or multiply driven net
+make test       # the model's cases, the model checks and every testbench
+make formal     # proofs of descriptor ordering and scoreboard ownership
+make coverage   # line, branch and cover-point coverage under Verilator
+make mutants    # the mutant table against each unit's tests
+make perf       # the throughput targets on the 56x56x64-to-64 layer, and the FP16 figures
+make perf-deep  # the deep and narrow layers above
+make dma-bw     # the DMA read bandwidth
+make accuracy   # the FP16 accuracy targets, on RTL runs and through the model
+make synth      # full-size synthesis at the slow corner (outside CI)
+make pnr        # layout of each unit (outside CI)
+make equiv      # equivalence of each routed netlist with its RTL (outside CI)
+make gls        # netlist simulation after make synth (outside CI)
 ```
 
-`make test` is the test command. `.ci/run` installs the system packages of
-make, the C++ compiler, Perl, awk and sed where one is missing, and the
-Python packages of `dv/model/requirements.txt`. It checks that every command
-of the steps is installed (`make tools-check`), generates the cases, and runs
-`make lint`, `make elab`, `make test`, `make formal`, `make coverage` and
-`make mutants`. Which tool runs each step is in `tools/README.rst`. To try a
-clean clone as CI sees it, run it with an empty environment, for example
-`env -i PATH="$PATH" TERM=dumb .ci/run`. Without `HOME` it uses `build/home`.
-
-After generating the cases, `.ci/run` starts lint, synthesis lint,
-coverage, the proofs and the mutants beside `make test`. All of them draw on
-one budget of processor slots, as many as
-`nproc` reports. Every simulation, proof and model check holds one slot
-while it runs, and a Verilator build holds one slot for each compiler job
-it starts. The budget is a folder of lock files, `build/slots` in the
-clone, named by the environment variable `PNP_SLOTS`, so two runs in two
-clones never share it. When you run a target alone without that variable,
-its runner makes a private budget of every processor (or of `--jobs`).
-You can share one budget among targets that you start by hand:
+To run only some cases, give `make test FILTER=name`. Every simulation,
+proof and model check holds one slot of a shared budget of processor slots
+while it runs, and a Verilator build holds one slot for each compiler job it
+starts. The budget is a folder of lock files named by the environment
+variable `PNP_SLOTS`. Without it a target makes a private budget of every
+processor (or of `--jobs`). You can share one budget among targets that you
+start by hand:
 
 ```
 python3 dv/slots.py --create build/slots --count 8
 export PNP_SLOTS=$PWD/build/slots
 ```
 
-The hang check of a top-level case is the testbench's cycle watchdog, and
-each wait of a case's script fails at its own cycle limit. The wall-clock
-limit only stops a stalled simulator. It is 600 s plus the sum of the
-script's wait limits at 250 cycles a second. A unit testbench has a fixed
-limit of 1,800 s. A case that hits its limit fails, and its line says so.
-A proof's limit is four times the longest run time measured for its task
-(`dv/formal/limits.list`), and at least 1,200 s.
+A top-level case fails on the testbench's cycle watchdog, and each wait of
+its script at its own cycle limit. The wall-clock limit only stops a stalled
+simulator. It is 600 s plus the script's wait limits at 250 cycles a second
+for a top-level case, 1,800 s for a unit testbench, and four times the
+longest measured run time for a proof (`dv/formal/limits.list`), at least
+1,200 s. A case that hits its limit fails, and its line says so. `make test`
+ends with its ten slowest cases, each with its run time, processor time and
+limit. `dv/tests/tests.list` lists the cases and says which are long and why.
+Which tool runs each step, and their versions, are in `tools/README.rst`.
 
-`make test` ends with its ten slowest cases, each with its run time, its
-processor time and its limit, and with the processor time of all its
-cases. `dv/tests/tests.list` says which top-level cases are long and why
-they need their size. `.ci/run` closes with its run time, the load
-average and the processor time of all its steps. That processor time over
-the processor count is the least time that the run can take on an idle
-machine.
+## CI
+
+`.ci/run` installs what is missing (make, the C++ compiler, Perl, awk, sed
+and the Python packages of `dv/model/requirements.txt`), checks that every
+command of the steps is installed (`make tools-check`), generates the cases,
+and runs `make lint`, `make elab`, `make test`, `make formal`,
+`make coverage` and `make mutants`, all of them beside `make test` and in
+one slot budget (`build/slots`, as many slots as `nproc` reports). It closes
+with its run time, the load average and the processor time of all its steps.
+To try a clean clone as CI sees it, run `env -i PATH="$PATH" TERM=dumb
+.ci/run`. Without `HOME` it uses `build/home`.
 
 A run of `.ci/run` on a clean clone with an empty environment, on the
 shared 8-processor machine at load average 34 to 64, passed every step in
 5,444 s (91 minutes). Its processes used about 15,100 s of processor time,
-read from the process tree while it ran, so it needs at least 1,890 s
-(32 minutes) on 8 idle processors. Coverage took 7,082 s of that. The ten
-top-level cases of over 50,000 cycles ran at 520 to 3,590 cycles a second,
-their budgets were 3.4 to 7 times their cycle counts, and every top-level
-limit was at least 17 times the case's run time. The longest unit case took
-45 s against its 1,800 s limit, and the longest proof 203 s.
+so it needs at least 1,890 s (32 minutes) on 8 idle processors.
 
-## Layout
+## Documents
+
+| Document | Contents |
+|---|---|
+| `doc/interface.rst` | the specification: ports, registers, descriptor, memory formats, tiling, numerics, errors and the outcome where requests meet. Verify against this |
+| `doc/architecture.rst` | the units and what passes between them |
+| `doc/design_review.rst` | findings of the plan reviews and the tests that cover them |
+| `doc/known_issues.rst` | measured limits, synthesis and layout results, verification limits |
+| `sw/pnp_regs.h` | the register map and descriptor layout for software |
+| `tools/README.rst` | which tool runs each step, and their versions |
+
+## Folders
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | SystemVerilog RTL, `pnp_ship.f` (shipped build) |
-| `dv/` | testbenches, bus-functional models, the reference model (`dv/model`), cases (`dv/tests/cases`), mutants |
+| `dv/` | testbenches, bus-functional models, the reference model (`dv/model`), cases (`dv/tests/cases`), mutants, proofs |
 | `doc/` | specification and design documents |
 | `syn/` | constraints and layout settings |
 | `sw/` | register header |
