@@ -751,9 +751,8 @@ sits in bank ``a mod 16``. A word holds two horizontally adjacent INT8 pixel
 blocks (even pixel in bytes 0 to 7) or one FP16 pixel block.
 
 A layer moves its data through up to six regions of the scratchpad: IN0,
-IN1, RES0, RES1, OUT0 and OUT1. While one band computes from IN0, the next
-band loads into IN1, and the OUT and RES regions alternate in the same way.
-Each region has its base from the descriptor and the row and plane pitch of
+IN1, RES0, RES1, OUT0 and OUT1. The two regions of a kind alternate, so
+that one can be loaded or stored while the other is in use. Each region has its base from the descriptor and the row and plane pitch of
 its kind, in words. Pixel (x, y) of plane p of a region is in word
 ``base + p*plane_pitch + y*row_pitch + (x >> 1)`` in INT8 and
 ``base + p*plane_pitch + y*row_pitch + x`` in FP16. A region's extent runs
