@@ -949,8 +949,7 @@ Loads, computation and stores of neighbouring bands and layers overlap. The
 block keeps every region's data intact while a unit still needs it, so a
 load never overwrites a region that compute, post-processing or a store
 still reads. The same holds for the two halves of the weight buffer and of
-the parameter buffer, which hold the weights and records of consecutive
-weight groups or chunks.
+the parameter buffer.
 
 A new layer's tasks follow those of the older layers. When one of its
 regions or resident tensors overlaps a region or resident tensor of an older
