@@ -605,10 +605,12 @@ modes with 16 x 1 tiles: direct 3x3, depthwise, 1x1 and matrix multiply. S is
 Descriptor checks
 ~~~~~~~~~~~~~~~~~
 
-The block checks each descriptor before it issues any of its tasks. The
-first failing check in the order below is reported as error code 7, with its
-number in ERR_CODE[15:8]. An invalid descriptor is an error like any other
-(see Errors).
+The block checks each descriptor before it issues any of its tasks, once
+the descriptor's fence and event waits are met. An invalid descriptor
+therefore waits like any other and consumes its event flags before it is
+reported. The first failing check in the order below is reported as error
+code 7, with its number in ERR_CODE[15:8]. An invalid descriptor is an error
+like any other (see Errors).
 
 .. list-table:: Checks
    :header-rows: 1
