@@ -1411,6 +1411,8 @@ the table names it.
      - ignored, also while an error is recorded and its descriptor still drains
    * - ABORT while an abort runs
      - ignored
+   * - ERR_CLEAR while an abort that was written during a halt runs
+     - STATUS.HALTED clears at once. The abort still runs to its end and discards the failing descriptor and every younger one
 
 .. list-table:: Ring and descriptors
    :header-rows: 1
