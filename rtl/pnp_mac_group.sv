@@ -37,12 +37,11 @@ module pnp_mac_group
   localparam int unsigned SUM_W = ALIGN_W + $clog2(LANES) + 1;
   localparam int unsigned NORM_W = SUM_W - 1;
   localparam int unsigned SHIFT_W = 6;
-  localparam int unsigned BIASED_W = 10;
+  localparam int unsigned SCALE_W = 10;
 
-  // The sum's value is magnitude * 2^(exp_max - 304), where exp_max adds the
-  // two operands' biased exponents, so a magnitude normalized to bit
-  // NORM_W-1 has the FP32 biased exponent exp_max - EXP_OFFSET.
-  localparam int unsigned EXP_OFFSET = 304 - (NORM_W - 1) - 127;
+  // The sum's value is magnitude * 2^(exp_max - EXP_OFFSET), where exp_max adds
+  // the two operands' biased exponents
+  localparam int unsigned EXP_OFFSET = 304;
 
   wset_t shadow_r;
   wset_t active_r;
@@ -313,34 +312,17 @@ module pnp_mac_group
     logic [3:0] negatives;
     logic [SUM_W-1:0] sum;
     logic [SUM_W-1:0] sum_negated;
-    logic signed [BIASED_W-1:0] biased;
     logic [NORM_W-1:0] sum_r;
     logic [NORM_W-1:0] sum_negated_r;
     logic sum_negative_r;
-    logic signed [BIASED_W-1:0] biased_r;
-    logic [NORM_W-1:0] limit_r;
-    logic below_r;
-    logic [SHIFT_W-1:0] right_shift_r;
+    logic signed [SCALE_W-1:0] scale_r;
     logic sum_nan_r;
     logic sum_inf_r;
     logic sum_inf_negative_r;
     logic sum_zero_negative_r;
 
     logic [NORM_W-1:0] sum_mag;
-    logic [$clog2(NORM_W+1)-1:0] lead_positive;
-    logic [$clog2(NORM_W+1)-1:0] lead_negative;
-    logic [$clog2(NORM_W+1)-1:0] lead;
-    logic [NORM_W-1:0] left;
-    logic [NORM_W-1:0] right;
-    logic right_sticky;
-    logic [NORM_W-1:0] normalized;
-    logic signed [BIASED_W-1:0] field_wide;
-    logic normal;
-    logic overflow;
-    logic round_up;
-    logic [30:0] truncated;
-    logic [30:0] incremented;
-    logic [30:0] packed_value;
+    logic [31:0] rounded;
 
     // Recombine the four significand pieces and align each product below the
     // largest exponent. The shift sits here, beside the recombination, because
@@ -395,22 +377,12 @@ module pnp_mac_group
       end
     end
 
-    // Prepare the exponent for normalization: a limit bit stops the shift at
-    // the subnormal boundary, and a sum below it shifts right instead
-    assign biased = $signed(BIASED_W'(aligned_exp_r)) - $signed(BIASED_W'(EXP_OFFSET));
-
     always_ff @(posedge i_clk) begin
       if (i_fp_sum_en) begin
         sum_negative_r <= sum[SUM_W-1];
         sum_r <= sum[NORM_W-1:0];
         sum_negated_r <= sum_negated[NORM_W-1:0];
-        biased_r <= biased;
-        below_r <= biased < 1;
-        right_shift_r <= biased < -BIASED_W'(2 ** SHIFT_W - 2) ? '1 : SHIFT_W'(1 - biased);
-        limit_r <= '0;
-        if (biased >= 1 && biased <= $signed(BIASED_W'(NORM_W))) begin
-          limit_r[SHIFT_W'(NORM_W)-SHIFT_W'(biased)] <= 1'b1;
-        end
+        scale_r <= $signed(SCALE_W'(aligned_exp_r)) - $signed(SCALE_W'(EXP_OFFSET));
         sum_nan_r <= nan_r;
         sum_inf_r <= inf_r;
         sum_inf_negative_r <= inf_negative_r;
@@ -418,36 +390,19 @@ module pnp_mac_group
       end
     end
 
-    // Count the leading zeros of both candidates while the sign picks one, so
-    // the sum stage ends without a select on its latest bit
-    always_comb begin
-      lead_positive = ($clog2(NORM_W + 1))'(NORM_W);
-      lead_negative = ($clog2(NORM_W + 1))'(NORM_W);
-      for (int b = 0; b < NORM_W; b++) begin
-        if (sum_r[b] || limit_r[b]) lead_positive = ($clog2(NORM_W + 1))'(NORM_W - 1 - b);
-        if (sum_negated_r[b] || limit_r[b]) lead_negative = ($clog2(NORM_W + 1))'(NORM_W - 1 - b);
-      end
-    end
-
+    // Round the magnitude once. A sum of zero takes the sign of its zero
+    // products, which is set only when no product is live.
     assign sum_mag = sum_negative_r ? sum_negated_r : sum_r;
-    assign lead = sum_negative_r ? lead_negative : lead_positive;
 
-    // Normalize
-    assign left = sum_mag << lead;
-    assign right = sum_mag >> right_shift_r;
-    assign right_sticky = |(sum_mag & ~({NORM_W{1'b1}} << right_shift_r));
-    assign normalized = below_r ? right : left;
-    assign field_wide = biased_r - $signed(BIASED_W'(lead));
-    assign normal = ~below_r & normalized[NORM_W-1];
-    assign overflow = normal && field_wide >= 255;
-
-    // Round to nearest even. The increment is built beside the decision, and
-    // a carry out of the fraction steps the exponent.
-    assign round_up = normalized[NORM_W-25] & (normalized[NORM_W-24] | (|normalized[NORM_W-26:0])
-        | (below_r & right_sticky));
-    assign truncated = {normal ? field_wide[7:0] : 8'd0, normalized[NORM_W-2:NORM_W-24]};
-    assign incremented = truncated + 31'd1;
-    assign packed_value = round_up ? incremented : truncated;
+    pnp_fp_norm #(
+        .W (NORM_W),
+        .EW(SCALE_W)
+    ) u_norm (
+        .i_sign(sum_negative_r | sum_zero_negative_r),
+        .i_mag (sum_mag),
+        .i_exp (scale_r),
+        .o_fp32(rounded)
+    );
 
     // Apply the special values
     always_comb begin
@@ -455,12 +410,8 @@ module pnp_mac_group
         dot_result[c] = 32'h7FC0_0000;
       end else if (sum_inf_r) begin
         dot_result[c] = {sum_inf_negative_r, 8'hFF, 23'd0};
-      end else if (!sum_negative_r && sum_r == '0) begin
-        dot_result[c] = {sum_zero_negative_r, 31'd0};
-      end else if (overflow) begin
-        dot_result[c] = {sum_negative_r, 8'hFF, 23'd0};
       end else begin
-        dot_result[c] = {sum_negative_r, packed_value};
+        dot_result[c] = rounded;
       end
     end
   end

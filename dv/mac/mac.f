@@ -1,4 +1,5 @@
 rtl/pnp_pkg.sv
+rtl/pnp_fp_norm.sv
 rtl/pnp_mac_cell.sv
 rtl/pnp_mac_group.sv
 rtl/pnp_mac.sv
