@@ -259,6 +259,7 @@ module pnp_itx_lane
     mt_r <= vt_r;
   end
 
+  // Rounds here because pnp_fp_norm would move the zero count of the stage before into this one
   // Normalize and round once to FP32. Every value is a multiple of 2^-24 below 2^23,
   // so no result is subnormal or overflows.
   always_comb begin
