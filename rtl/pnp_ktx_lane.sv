@@ -363,6 +363,7 @@ module pnp_ktx_lane
     end
   end
 
+  // Rounds inside the quotient's last add, where pnp_fp_norm would add a full normalize
   // Stage 7: round to nearest even and pack
   pnp_ktx_add #(
       .WIDTH(QUOT_W)
