@@ -568,6 +568,10 @@ module pnp_seq_tiler
       o_task
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_task_valid |-> o_task.tiles != 0);
+
+  // Depthwise layers never take the streaming states
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_busy && cfg_r.stream |-> cfg_r.mode != MODE_DW);
 `endif
 
 endmodule
