@@ -542,7 +542,6 @@ module pnp_seq_tb;
     g = geo_of(sh);
     dw = (sh.mode == MODE_DW);
     ibp = dw ? 1 : g.ib;
-    // Depthwise layers with STREAM set run one chunk per output block (known issue)
     stream = runs_stream(sh);
     keep = keeps_input(sh, desc_tab[idx]);
     exp_in_loads[idx] = 0;
