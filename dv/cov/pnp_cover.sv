@@ -17,6 +17,8 @@ module pnp_cover
     input layer_cfg_t i_tiler_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic i_tiler_busy,
+    input tiler_state_e i_tiler_state,
+    input logic i_task_ready,
     input blk_t i_group_ob0,
     input tile_t i_band_tr0,
     input blk_t i_chunk_ib0,
@@ -127,7 +129,10 @@ module pnp_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_layer_start && i_layer_cfg.stream);
   c_stream_chunks :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tiler_busy && i_tiler_cfg.stream && i_tiler_cfg.mode != MODE_DW && i_chunk_ib0 != '0);
+      i_tiler_busy && i_tiler_cfg.stream && i_chunk_ib0 != '0);
+  c_stream_task_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tiler_state == T_STASK && !i_task_ready);
   c_weight_groups :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_tiler_busy && i_group_ob0 != '0);
   c_bands :
@@ -314,6 +319,8 @@ bind pnp_top pnp_cover u_cover (
     .i_layer_cfg     (u_seq.u_tiler.i_cfg),
     .i_layer_desc    (u_seq.u_tiler.i_desc),
     .i_tiler_busy    (u_seq.u_tiler.o_busy),
+    .i_tiler_state   (u_seq.u_tiler.state_r),
+    .i_task_ready    (u_seq.u_tiler.i_task_ready),
     .i_tiler_cfg     (u_seq.u_tiler.cfg_r),
     .i_group_ob0     (u_seq.u_tiler.ob0_r),
     .i_band_tr0      (u_seq.u_tiler.band_tr0_r),
