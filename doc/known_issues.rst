@@ -304,8 +304,6 @@ Verification limits
      - the simulator's two-state mode wraps a read outside an unpacked array to a valid entry instead of X, so such faults are seen only by the four-state tests (``itx_four_state``).
    * - Coverage counting
      - hits made while reset is asserted count. Verilator counts no continuous assignment as a line, and never counts a branch or line whose body is a ``return`` inside a function, whatever calls the function, so branch points of ``pnp_itx_fetch``, ``pnp_vpu_lane`` and ``pnp_vpu_pool`` and three lines of ``pnp_seq_comp`` show as missed although the cases take them. ``pnp_ktx_csa.sv`` line 43 tests a parameter that is true in every instance.
-   * - Tiler wait for the compute queue
-     - with KEEP a chunk queues only its weight load, so the compute queue fills when compute falls behind, and the tiler waits in T_STASK (``pnp_seq_tiler.sv``). The sequencer's unit tests ``seq_keep`` and ``seq_keep_edge`` print the waiting cycles. At the top level a probe bound into the tiler, outside the suite, counted 420 to 4,518 waiting cycles in the streaming cases with a kept input and several chunks (``stream_keep_balanced``, ``stream_compute_behind_keep`` and others), measured while the input was kept without KEEP. Those cases now set KEEP and run the kept path again; the counts were not taken again, and no cover point counts the wait.
    * - KEEP outside the streaming order
      - the descriptor check clears the latched KEEP bit unless the layer streams, and the tiler also reads KEEP only in the streaming order, so a fault that drops either of the two gates changes no task. A copy of the sequencer with the check's gate removed passed ``seq_keep_ignored``, which runs depthwise and resident layers with KEEP set. The unit tests therefore show the specified outcome but cannot catch such a fault.
    * - Error on a kept input's chunk at the unit level
