@@ -2,7 +2,11 @@
 
 module pnp_fp_mul
   import pnp_fp_pkg::*;
-(
+#(
+    // Take the second operand one enabled cycle ahead of the first, and hold it
+    // unpacked in registers of its own
+    parameter bit B_AHEAD = 1'b0
+) (
     input  logic        i_clk,
     input  logic        i_en,
     input  logic [31:0] i_a,
@@ -16,15 +20,19 @@ module pnp_fp_mul
     KIND_INF
   } kind_e;
 
-  logic a_zero;
-  logic b_zero;
-  logic a_inf;
-  logic b_inf;
+  // Operand with its hidden bit, the exponent of its scale and its class
+  typedef struct packed {
+    logic sign;
+    logic zero;
+    logic infinity;
+    logic nan;
+    logic [7:0] exp;
+    logic [23:0] significand;
+  } operand_t;
+
+  operand_t a_op;
+  operand_t b_op;
   kind_e kind;
-  logic [23:0] a_significand;
-  logic [23:0] b_significand;
-  logic [7:0] a_exp;
-  logic [7:0] b_exp;
 
   logic [3:0][29:0] s1_part_r;
   logic signed [9:0] s1_exp_r;
@@ -40,36 +48,96 @@ module pnp_fp_mul
   kind_e s3_kind_r;
   logic [31:0] s4_prod_r;
 
-  // Classify the operands
-  assign a_zero = i_a[30:0] == '0;
-  assign b_zero = i_b[30:0] == '0;
-  assign a_inf  = fp32_is_inf(i_a);
-  assign b_inf  = fp32_is_inf(i_b);
+  // Split an operand into its fields
+  function automatic operand_t unpack(input logic [31:0] value);
+    operand_t result;
+    result.sign = value[31];
+    result.zero = value[30:0] == '0;
+    result.infinity = fp32_is_inf(value);
+    result.nan = fp32_is_nan(value);
+    result.exp = (value[30:23] == '0) ? 8'd1 : value[30:23];
+    result.significand = {value[30:23] != '0, value[22:0]};
+    return result;
+  endfunction
 
+  // Choose 0, b, 2b or 3b by a pair of bits of the first operand
+  function automatic logic [29:0] multiple(input logic [1:0] digit, input logic [23:0] single,
+                                           input logic [25:0] triple);
+    logic [29:0] result;
+    case (digit)
+      2'd0: result = '0;
+      2'd1: result = 30'(single);
+      2'd2: result = 30'(single) << 1;
+      default: result = 30'(triple);
+    endcase
+    return result;
+  endfunction
+
+  // Unpack the operands
+  assign a_op = unpack(i_a);
+
+  // Classify the product
   always_comb begin
     kind = KIND_FINITE;
-    if (fp32_is_nan(i_a) || fp32_is_nan(i_b) || (a_inf && b_zero) || (b_inf && a_zero)) begin
+    if (a_op.nan || b_op.nan || (a_op.infinity && b_op.zero) || (b_op.infinity && a_op.zero)) begin
       kind = KIND_NAN;
-    end else if (a_inf || b_inf) begin
+    end else if (a_op.infinity || b_op.infinity) begin
       kind = KIND_INF;
     end
   end
 
-  // Multiply by each quarter of the second significand, and add the exponents.
-  // Quarters rather than halves keep the partial products short enough for the
-  // stage, because the operand comes straight from another unit's output register.
-  assign a_significand = {i_a[30:23] != '0, i_a[22:0]};
-  assign b_significand = {i_b[30:23] != '0, i_b[22:0]};
-  assign a_exp = (i_a[30:23] == '0) ? 8'd1 : i_a[30:23];
-  assign b_exp = (i_b[30:23] == '0) ? 8'd1 : i_b[30:23];
+  // Stage 1: four partial products, each 6 by 24 bits, whose sum the next stage
+  // forms. Quarters rather than halves keep them short enough for the stage,
+  // because the first operand comes straight from another unit's output register.
+  if (B_AHEAD) begin : g_b_ahead
+    operand_t b_next;
 
+    // Keep each instance's copy apart from equal ones in other instances, because
+    // one register shared by several multipliers would drive all their partial
+    // products. Unlike dont_touch, keep still lets the copy be sized and buffered.
+    (* keep = "true" *) operand_t b_op_r;
+    (* keep = "true" *) logic [25:0] b_triple_r;
+
+    assign b_next = unpack(i_b);
+
+    // Unpack the held operand and form three times its significand, a cycle
+    // before the product, so that each pair of the first operand's bits only
+    // chooses one of 0, b, 2b and 3b and no recoding sits on the product stage
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        b_op_r <= b_next;
+        b_triple_r <= 26'(b_next.significand) * 26'd3;
+      end
+    end
+
+    assign b_op = b_op_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        for (int q = 0; q < 4; q++) begin
+          s1_part_r[q] <= multiple(a_op.significand[6*q+:2], b_op.significand, b_triple_r) +
+              (multiple(a_op.significand[6*q+2+:2], b_op.significand, b_triple_r) << 2) +
+              (multiple(a_op.significand[6*q+4+:2], b_op.significand, b_triple_r) << 4);
+        end
+      end
+    end
+  end else begin : g_b_now
+    assign b_op = unpack(i_b);
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        for (int q = 0; q < 4; q++) begin
+          s1_part_r[q] <= a_op.significand * b_op.significand[6*q+:6];
+        end
+      end
+    end
+  end
+
+  // Add the exponents
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      for (int q = 0; q < 4; q++) begin
-        s1_part_r[q] <= a_significand * b_significand[6*q+:6];
-      end
-      s1_exp_r  <= 10'(a_exp) + 10'(b_exp) - 10'sd300;
-      s1_sign_r <= i_a[31] ^ i_b[31];
+      s1_exp_r  <= 10'(a_op.exp) + 10'(b_op.exp) - 10'sd300;
+      s1_sign_r <= a_op.sign ^ b_op.sign;
       s1_kind_r <= kind;
     end
   end

@@ -23,12 +23,6 @@ module pnp_vpu_fp_lane
   logic [31:0] y_r;
   logic [31:0] bias_r;
   logic [31:0] res_r;
-  logic [31:0] scale_r;
-  // The residual scale and the leaky slope are the same in every lane. Each lane
-  // keeps its own copy, kept apart in synthesis, because one shared register would
-  // drive the multiplier inputs of all eight lanes.
-  (* dont_touch = "true" *) logic [31:0] res_scale_r;
-  (* dont_touch = "true" *) logic [31:0] leaky_r;
   logic [31:0] biased;
   logic [31:0] res_product;
   logic [31:0] res_product_r[FP_ADD_SPLIT_LAT];
@@ -45,15 +39,14 @@ module pnp_vpu_fp_lane
   logic [31:0] act_r;
   logic [15:0] q_r;
 
-  // Stage 1: operands, residual widened. The scale and the leaky slope are also
-  // taken a stage before their multipliers, so no context choice precedes those.
+  // Stage 1: operands, residual widened. The residual scale, the scale and the
+  // leaky slope enter their multipliers a stage ahead of the values, which unpack
+  // and register them, so neither a context choice nor their decoding comes
+  // ahead of the partial products.
   always_ff @(posedge i_clk) begin
     y_r <= i_y;
     bias_r <= i_bias;
     res_r <= fp16_to_fp32(i_res);
-    res_scale_r <= i_res_scale;
-    scale_r <= i_scale;
-    leaky_r <= i_leaky;
   end
 
   // Stages 2 to 5: bias, residual scale
@@ -67,20 +60,24 @@ module pnp_vpu_fp_lane
       .o_sum(biased)
   );
 
-  pnp_fp_mul u_res_scale (
+  pnp_fp_mul #(
+      .B_AHEAD(1'b1)
+  ) u_res_scale (
       .i_clk (i_clk),
       .i_en  (1'b1),
       .i_a   (res_r),
-      .i_b   (res_scale_r),
+      .i_b   (i_res_scale),
       .o_prod(res_product)
   );
 
   // Stages 6 to 9: scale, residual product waits
-  pnp_fp_mul u_scale (
+  pnp_fp_mul #(
+      .B_AHEAD(1'b1)
+  ) u_scale (
       .i_clk (i_clk),
       .i_en  (1'b1),
       .i_a   (biased),
-      .i_b   (scale_r),
+      .i_b   (i_scale),
       .o_prod(scaled)
   );
 
@@ -106,11 +103,13 @@ module pnp_vpu_fp_lane
   );
 
   // Stages 14 to 17: leaky slope, value waits
-  pnp_fp_mul u_leaky (
+  pnp_fp_mul #(
+      .B_AHEAD(1'b1)
+  ) u_leaky (
       .i_clk (i_clk),
       .i_en  (1'b1),
       .i_a   (summed),
-      .i_b   (leaky_r),
+      .i_b   (i_leaky),
       .o_prod(leaky)
   );
 
