@@ -75,6 +75,14 @@ module tb_pnp_vpu;
   longint accepted_beats = 0;
   bit traffic_on = 1'b0;
   int min_switches;
+  bit alternate;
+  bit leaky_res;
+  int min_adjacent;
+  int adjacent_changes = 0;
+  int fp16_changes = 0;
+  longint fewest_change_cycles = 0;
+  logic [31:0] last_fp_leaky = '0;
+  logic [31:0] last_fp_res_scale = '0;
   int last_write_job = 0;
   int first_beats = 0;
   int format_switches = 0;
@@ -447,6 +455,16 @@ module tb_pnp_vpu;
       if ($urandom_range(2) == 0) j.post.fp_res_scale = {1'($urandom), 31'h0};
     end
     j.out_mask = ($urandom_range(2) == 0) ? 8'($urandom) : 8'hff;
+
+    // Leaky ReLU and a residual in every job, with a slope and a scale unlike the last job's
+    if (leaky_res) begin
+      j.post.act = ACT_LEAKY;
+      j.post.res_en = 1'b1;
+      while (j.post.fp_leaky == last_fp_leaky) j.post.fp_leaky = pick_fp32_mixed(50);
+      while (j.post.fp_res_scale == last_fp_res_scale) j.post.fp_res_scale = pick_fp32_mixed(70);
+    end
+    last_fp_leaky = j.post.fp_leaky;
+    last_fp_res_scale = j.post.fp_res_scale;
 
     // Tiles in the tiler's order
     tiles = {};
@@ -1014,6 +1032,37 @@ module tb_pnp_vpu;
     end
   end
 
+  // Count FP16 job changes at the lanes' input that bring another leaky slope and
+  // another residual scale: all of them, those with the new job's first beat in the
+  // cycle after the old job's last, and the fewest cycles between the two
+  logic issue_seen;
+  logic ctx_last;
+  logic fp16_last;
+  logic [31:0] leaky_last;
+  logic [31:0] res_scale_last;
+  longint issue_cycle_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_seen <= 1'b0;
+    end else if (u_dut.issue) begin
+      if (issue_seen && fp16_last && u_dut.stage_job[0].fp16 && u_dut.beat.ctx != ctx_last &&
+          u_dut.stage_job[0].post.fp_leaky != leaky_last &&
+          u_dut.stage_job[0].post.fp_res_scale != res_scale_last) begin
+        fp16_changes++;
+        if (cycle - issue_cycle_last == 1) adjacent_changes++;
+        if (fewest_change_cycles == 0 || cycle - issue_cycle_last < fewest_change_cycles)
+          fewest_change_cycles = cycle - issue_cycle_last;
+      end
+      issue_seen <= 1'b1;
+      ctx_last <= u_dut.beat.ctx;
+      fp16_last <= u_dut.stage_job[0].fp16;
+      leaky_last <= u_dut.stage_job[0].post.fp_leaky;
+      res_scale_last <= u_dut.stage_job[0].post.fp_res_scale;
+      issue_cycle_last <= cycle;
+    end
+  end
+
   // Reset in mid-traffic: forget the unfinished jobs and carry on
   initial begin
     int reset_at;
@@ -1059,7 +1108,10 @@ module tb_pnp_vpu;
     if (!$value$plusargs("fp16=%d", fp16_pct)) fp16_pct = 0;
     if (!$value$plusargs("vector_dir=%s", vector_dir)) vector_dir = "/tmp";
     if (!$value$plusargs("min_switches=%d", min_switches)) min_switches = 0;
-    run_seed = int'($urandom() & 32'h7FFFFFFF);
+    if (!$value$plusargs("min_adjacent=%d", min_adjacent)) min_adjacent = 0;
+    alternate = $test$plusargs("alternate");
+    leaky_res = $test$plusargs("fp16_leaky_res");
+    run_seed  = int'($urandom() & 32'h7FFFFFFF);
     $display(
         "post-processing test: %0d jobs, gaps %0d%%, write grants %0d%%, read grants %0d%%, extreme %0d%%",
         jobs, gap_pct, wgnt_pct, rgnt_pct, extreme_pct);
@@ -1084,7 +1136,7 @@ module tb_pnp_vpu;
 
       // Keep at most a few jobs ahead of the unit
       while (done_q.size() > 2) @(posedge clk);
-      if ($urandom_range(99) < fp16_pct) make_job_fp16(n);
+      if (alternate ? n % 2 == 1 : $urandom_range(99) < fp16_pct) make_job_fp16(n);
       else make_job(n);
     end
     while (done_q.size() > 0 || beat_q.size() > 0) @(posedge clk);
@@ -1107,7 +1159,7 @@ module tb_pnp_vpu;
     $display(
         "  expected lanes: NaN %0d, infinity %0d, -0 %0d, +0 %0d, subnormal %0d, largest finite %0d",
         fp16_class[0], fp16_class[1], fp16_class[2], fp16_class[3], fp16_class[4], fp16_class[5]);
-    if (fp16_pct > 0 && fp16_jobs == 0) begin
+    if ((fp16_pct > 0 || alternate) && fp16_jobs == 0) begin
       $display("TEST FAILED: the run made no FP16 job");
       errors++;
     end
@@ -1137,6 +1189,14 @@ module tb_pnp_vpu;
     if (switches_in_flight < min_switches) begin
       $display("TEST FAILED: fewer than %0d format changes with the earlier job unfinished",
                min_switches);
+      errors++;
+    end
+    $display(
+        "FP16 job changes with another slope and scale: %0d, %0d of them in consecutive cycles, fewest cycles between the jobs' beats %0d",
+        fp16_changes, adjacent_changes, fewest_change_cycles);
+    if (adjacent_changes < min_adjacent) begin
+      $display("TEST FAILED: fewer than %0d FP16 job changes between consecutive beats",
+               min_adjacent);
       errors++;
     end
     $display("step-3 clamps: %0d high, %0d low", sat3_high, sat3_low);
