@@ -304,8 +304,8 @@ def split_params(desc, raw):
     return bias, scale
 
 
-def postprocess(desc, y, bias, scale, res16=None):
-    """Steps 1 to 5 on FP32 [OUT_C, H, W]; returns FP16 bits."""
+def scale_and_residual(desc, y, bias, scale, res16=None):
+    """Post-processing up to the activation on FP32 [OUT_C, H, W]; returns t."""
     column = (slice(None), None, None)
     with np.errstate(invalid="ignore", over="ignore"):
         t = (y + bias[column]).astype(np.float32)
@@ -314,6 +314,13 @@ def postprocess(desc, y, bias, scale, res16=None):
             r = fp.f16_to_f32(res16[: desc.out_c])
             factor = fp.as_f32(np.uint32(desc.fp_res_scale & 0xFFFFFFFF))
             t = (t + (r * factor).astype(np.float32)).astype(np.float32)
+    return t
+
+
+def postprocess(desc, y, bias, scale, res16=None):
+    """Steps 1 to 5 on FP32 [OUT_C, H, W]; returns FP16 bits."""
+    t = scale_and_residual(desc, y, bias, scale, res16)
+    with np.errstate(invalid="ignore", over="ignore"):
         if desc.act in (spec.ACT_RELU, spec.ACT_RELU6):
             t = np.where((t > 0) | np.isnan(t), t, np.float32(0.0)).astype(np.float32)
             if desc.act == spec.ACT_RELU6:
@@ -380,6 +387,13 @@ def run_fp16(desc, x16, weights_raw, params_raw, res16=None):
     full = np.zeros((desc.ob * spec.LANES,) + out.shape[1:], dtype=np.uint16)
     full[: desc.out_c] = out
     return full
+
+
+def preactivation(desc, x16, weights_raw, params_raw, res16=None):
+    """FP32 values t of the layer's output channels just before the activation."""
+    y = layer_sums(desc, x16, weights_raw)
+    bias, scale = split_params(desc, params_raw)
+    return scale_and_residual(desc, y[: desc.out_c], bias, scale, res16)
 
 
 def split_weights(desc, raw):

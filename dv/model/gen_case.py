@@ -72,6 +72,17 @@ LAYER_DEFAULTS = {
 FP16_SPECIALS = np.array([0x7C00, 0xFC00, 0x7E00, 0x7C01, 0xFE00, 0x8000], dtype=np.uint16)
 FP16_MAX = 0x7BFF
 
+# Post-processing values that random_leaky_res layers draw: FP32 slopes and residual scales (infinities,
+# NaNs, zeros of both signs and subnormals among them), and INT8 leaky and residual multipliers with shifts
+FP_SLOPES = ["bf000000", "00000000", "80000000", "40700000", "3e000000", "3f800000", "00000001", "00400000",
+             "37800000", "7f800000", "ff800000", "7fc00000", "7f800001", "7149f2ca"]
+FP_RES_SCALES = ["3f000000", "bf400000", "40400000", "3a800000", "c0000000", "00000000", "3f800000",
+                 "447a0000", "00000001", "7f800000", "7fc00000"]
+INT8_LEAKY = [(32767, 0), (-32768, 0), (32767, 63), (-32768, 63), (0, 0), (1, 0), (-1, 0), (16384, 15),
+              (-20000, 16), (3000, 14), (32767, 15), (1, 63)]
+INT8_RES = [(2147483647, 63), (-2147483648, 31), (1, 0), (-1, 0), (1 << 20, 22), (-(1 << 21), 22),
+            (2147483647, 0), (-2147483648, 40)]
+
 
 class Allocator:
     """Bump allocation of memory with gaps and deliberate misalignment."""
@@ -266,6 +277,20 @@ class Case:
                 item["fence"] = int(rng.random() < fence_rate)
             if "random_pitch_mod" in data:
                 item["row_pitch_mod"] = int(rng.choice(data["random_pitch_mod"]))
+
+            # Leaky ReLU and residual add, with values that change from layer to layer
+            if data.get("random_leaky_res"):
+                item["act"] = "leaky" if rng.random() < 0.75 else str(rng.choice(["none", "relu", "relu6"]))
+                item["res"] = int(rng.random() < 0.6)
+                if fp16:
+                    item["fp_leaky"] = FP_SLOPES[int(rng.integers(0, len(FP_SLOPES)))]
+                    item["fp_res_scale"] = FP_RES_SCALES[int(rng.integers(0, len(FP_RES_SCALES)))]
+                else:
+                    mult, shift = INT8_LEAKY[int(rng.integers(0, len(INT8_LEAKY)))]
+                    res_mult, res_shift = INT8_RES[int(rng.integers(0, len(INT8_RES)))]
+                    item["overrides"] = {"leaky_mult": mult, "leaky_shift": shift}
+                    if item["res"]:
+                        item["overrides"].update({"res_mult": res_mult, "res_shift": res_shift})
             return item
 
     def probe(self, item):
@@ -425,9 +450,11 @@ class Case:
         if check != int(item["expect_check"]):
             raise CaseError(f"layer {number}: descriptor check gives {check}, the case expects {item['expect_check']}")
         out = None
+        below = None
         if check == 0:
             out = layer.run_layer(desc, x, raw, params, res)
-        return desc, {"x": x, "out": out}
+            below = layer.below_zero(desc, x, raw, params, res)
+        return desc, {"x": x, "out": out, "below_zero": below}
 
     # FP16 layers
     def fp16_values(self, shape, scale, item, tensor):
@@ -499,8 +526,8 @@ class Case:
             addr, row_pitch, plane_pitch = self.place_tensor(desc.ob, desc.out_h, desc.out_w, pixel_bytes=16)
             desc.res_addr, desc.res_row_pitch, desc.res_plane_pitch = addr, row_pitch, plane_pitch
             memimage.write_tensor(self.memory, addr, row_pitch, plane_pitch, res)
-        desc.fp_leaky = int(np.float32(item["fp_leaky"]).view(np.uint32))
-        desc.fp_res_scale = int(np.float32(item["fp_res_scale"]).view(np.uint32))
+        desc.fp_leaky = fp32_bits(item["fp_leaky"])
+        desc.fp_res_scale = fp32_bits(item["fp_res_scale"])
 
         # Parameters
         params = self.fp16_params(desc, x, raw, item)
@@ -1517,6 +1544,13 @@ def write_figures(folder, generator):
         steps = desc.tile_steps() if desc.fmt == spec.FMT_INT8 else "-"
         order = ("streaming-kept" if desc.keeps_input() else "streaming") if desc.streams else "resident"
         lines.append(f"layer {number} {order} steps {steps} minimum_read_bytes {size} minimum_read_beats {beats}")
+        if desc.act == spec.ACT_LEAKY or desc.res:
+            # Show that a leaky layer has outputs below zero, so its slope is used
+            below = generator.case.layers[number][2]["below_zero"]
+            outputs = desc.out_c * desc.out_h * desc.out_w
+            act = {value: name for name, value in spec.ACT_NAMES.items()}[desc.act]
+            fmt = "fp16" if desc.fmt == spec.FMT_FP16 else "int8"
+            lines.append(f"postprocessing {number} {fmt} act {act} below_zero {below} of {outputs} res {desc.res}")
     lines.append(f"minimum_read_bytes {total_bytes}")
     lines.append(f"minimum_read_beats {total_beats}")
     with open(os.path.join(folder, "figures.txt"), "w") as handle:

@@ -80,8 +80,8 @@ def weight_sums(desc, w):
     return w.sum(axis=(1, 2, 3))
 
 
-def postprocess_int8(desc, acc, wsum, params, res=None):
-    """Steps 2 to 6 on int64 [OUT_C, OUT_H, OUT_W]; returns q before pooling."""
+def preactivation_int8(desc, acc, wsum, params, res=None):
+    """Steps 2 to 4 on int64 [OUT_C, OUT_H, OUT_W]; returns y before the activation."""
     bias, mult, shift = params
     column = (slice(None), None, None)
     t = acc.astype(object) - desc.zp_in * wsum.astype(object)[column] + bias.astype(object)[column]
@@ -90,6 +90,12 @@ def postprocess_int8(desc, acc, wsum, params, res=None):
     if desc.res:
         r = (res[: desc.out_c].astype(object) - desc.zp_res) * desc.res_mult
         y = sat32(y + round_shift(r, desc.res_shift))
+    return y
+
+
+def postprocess_int8(desc, acc, wsum, params, res=None):
+    """Steps 2 to 6 on int64 [OUT_C, OUT_H, OUT_W]; returns q before pooling."""
+    y = preactivation_int8(desc, acc, wsum, params, res)
     if desc.act == spec.ACT_RELU:
         y = np.maximum(y, 0)
     elif desc.act == spec.ACT_RELU6:
@@ -123,6 +129,16 @@ def run_int8(desc, x, weights_raw, params_raw, res=None):
     out = np.zeros((desc.ob * spec.LANES,) + q.shape[1:], dtype=np.int64)
     out[: desc.out_c] = q
     return out
+
+
+def below_zero(desc, x, weights_raw, params_raw, res=None):
+    """Outputs before pooling whose value before the activation is below zero, where leaky ReLU applies its slope."""
+    if desc.fmt == spec.FMT_FP16:
+        t = fp_layer.preactivation(desc, x, weights_raw, params_raw, res)
+        return int(np.count_nonzero(t < 0))
+    w = split_weights(desc, weights_raw)
+    y = preactivation_int8(desc, conv_acc(desc, x, w), weight_sums(desc, w), split_params(desc, params_raw), res)
+    return int(np.count_nonzero(y < 0))
 
 
 def run_layer(desc, x, weights_raw, params_raw, res=None):
