@@ -200,3 +200,30 @@ def check_fp16(desc, memory, expected):
 def test_plain_loops_reach_most_cases():
     assert len(CHECKED) == len(SMALL)
     assert sum(1 for count in CHECKED.values() if count) >= 25
+
+
+POSTPROCESSING = [(name, data) for name, data in all_cases() if name.startswith("pp_")]
+
+
+@pytest.mark.parametrize("name,data", POSTPROCESSING, ids=[name for name, _ in POSTPROCESSING])
+def test_postprocessing_cases_use_slope_and_residual(name, data):
+    """The leaky and residual rings must have outputs below zero in every leaky layer and values that change."""
+    generator = gen_case.Generator(name, data)
+    generator.build()
+    layers = [(desc, arrays) for _, desc, arrays in generator.case.layers if desc.check() == 0]
+    leaky = [(desc, arrays) for desc, arrays in layers if desc.act == spec.ACT_LEAKY]
+    assert all(arrays["below_zero"] > 0 for _, arrays in leaky)
+    fp16 = [desc for desc, _ in layers if desc.fmt == spec.FMT_FP16]
+    int8 = [desc for desc, _ in layers if desc.fmt == spec.FMT_INT8]
+    if data.get("random_layers"):
+        assert len(leaky) >= 2 and any(desc.res for desc, _ in layers)
+        return
+
+    # Directed rings: every layer leaky, every FP16 layer with residual, values that differ from the layer before
+    assert len(leaky) == len(layers) >= 4
+    assert all(desc.res for desc in fp16)
+    for before, after in zip(fp16, fp16[1:]):
+        assert (before.fp_leaky, before.fp_res_scale) != (after.fp_leaky, after.fp_res_scale)
+    for before, after in zip(int8, int8[1:]):
+        assert (before.leaky_mult, before.leaky_shift) != (after.leaky_mult, after.leaky_shift)
+    assert not any(desc.fence for desc, _ in layers)
