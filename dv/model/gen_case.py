@@ -454,7 +454,7 @@ class Case:
         if check == 0:
             out = layer.run_layer(desc, x, raw, params, res)
             below = layer.below_zero(desc, x, raw, params, res)
-        return desc, {"x": x, "out": out, "below_zero": below}
+        return desc, {"x": x, "out": out, "below_zero": below, "operands": (raw, params, res)}
 
     # FP16 layers
     def fp16_values(self, shape, scale, item, tensor):

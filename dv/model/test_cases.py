@@ -1,4 +1,5 @@
 """Case generation: determinism, registration and an independent recheck of the expected bytes."""
+import copy
 import filecmp
 import glob
 import os
@@ -10,6 +11,7 @@ import numpy as np
 
 import fp_layer
 import gen_case
+import layer
 import memimage
 import scalar_fp
 import scalar_ref
@@ -227,3 +229,34 @@ def test_postprocessing_cases_use_slope_and_residual(name, data):
     for before, after in zip(int8, int8[1:]):
         assert (before.leaky_mult, before.leaky_shift) != (after.leaky_mult, after.leaky_shift)
     assert not any(desc.fence for desc, _ in layers)
+
+
+def first_beat(desc):
+    """Output pixels (rows, columns) of a layer's first post-processing beat: one F(2x2) tile or four pixels of a row."""
+    if desc.mode == spec.MODE_F2:
+        return slice(0, 2), slice(0, 2)
+    return slice(0, 1), slice(0, 4)
+
+
+# Random rings draw their values from lists, so two layers may share them
+DIRECTED_POSTPROCESSING = [(name, data) for name, data in POSTPROCESSING if not data.get("random_layers")]
+
+
+@pytest.mark.parametrize("name,data", DIRECTED_POSTPROCESSING, ids=[name for name, _ in DIRECTED_POSTPROCESSING])
+def test_postprocessing_cases_catch_stale_values(name, data):
+    """Each layer's first beat must change if the post-processing kept the slope and scale of the layer before."""
+    generator = gen_case.Generator(name, data)
+    generator.build()
+    fields = {spec.FMT_FP16: ("fp_leaky", "fp_res_scale"),
+              spec.FMT_INT8: ("leaky_mult", "leaky_shift", "res_mult", "res_shift")}
+    before = {}
+    for number, (_, desc, arrays) in enumerate(generator.case.layers):
+        if desc.fmt in before:
+            stale = copy.copy(desc)
+            for field in fields[desc.fmt]:
+                setattr(stale, field, getattr(before[desc.fmt], field))
+            out = layer.run_layer(stale, arrays["x"], *arrays["operands"])
+            rows, cols = first_beat(desc)
+            region = (slice(0, desc.out_c), rows, cols)
+            assert np.any(out[region] != arrays["out"][region]), f"layer {number}"
+        before[desc.fmt] = desc
