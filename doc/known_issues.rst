@@ -47,6 +47,8 @@ Weaknesses
      - an FP16 F(4x4) set is full 32 cycles after the swap when its request was taken before the swap, and 60 cycles after a request that arrives at or after the swap. A full set then takes 21 more cycles to reach the array as a swap, so a set that is full later than 43 cycles after the swap before it stalls a 64-cycle pass, and by that count a request taken at the swap costs 17 idle cycles. The interface specification therefore states that a 16-tile pass is long enough to load the next weight set only when its request is taken at least 17 cycles before the swap. The top-level testbench's weight-set monitor measured this in two cases of ``make test``, each an FP16 F(4x4) layer of 64x16x32 to 16 channels with 16-tile passes, the streaming order with chunks of one input block, and reads of 200-cycle latency with ready low on 20% of cycles. In ``fp16_f4_late_wset`` the first set of each later chunk was requested 120 to 441 cycles after the swap before it, because its weights and input rows were still loading. The longest time from a swap to the next full set was 501 cycles, and the array was idle in 8,399 of 14,543 cycles (42.25% busy), in 7,748 of them before the next set was full and in 21 after each late set was full. ``fp16_f4_late_wset_keep`` places its IN regions for a kept input, but the model does not set KEEP yet, so on the current RTL it runs the chunk path and gives the same figures. On the RTL before the KEEP bit, which kept the input whenever its regions fit, it loaded only weights per chunk, and the first request of every other chunk came between 103 cycles before and 4 cycles after the swap before it. Where it came within 17 cycles of the swap, the set was full 43 to 64 cycles after the swap, and the array then idled 0 to 19 cycles (15 after a request one cycle before the swap). Both outputs are bit-exact against the model. On ``measure_fp16_56x56_f4`` (``make perf``) every request was taken before its swap and no set took longer than 32 cycles.
    * - Format change spacing at the top level
      - the accumulator needs an INT8 step to arrive at least 7 cycles after the last FP16 step. The accumulator's bench checks that spacing (``acc_fp_mixed_tight``). At the top level the closest format changes are those of the ``*_tight`` cases, with 17 to 22 idle array cycles between the layers, because the sequencer's flush empties the array first. No top-level case reaches the 7-cycle spacing itself.
+   * - Post-processing values at layer boundaries
+     - the ``pp_*`` cases change FP_LEAKY, FP_RES_SCALE, LEAKY_MULT, LEAKY_SHIFT, RES_MULT and RES_SHIFT at every layer, without fence, and a model check (``test_postprocessing_cases_catch_stale_values``) shows that the first outputs of each directed layer would change if the post-processing kept the values of the layer before. The testbench does not see when the post-processing takes a layer's first output, so how closely two layers meet there is not measured. Only the array's idle gaps were measured (``+mac_gaps=8``, seed 1): 17 to 19 cycles at each boundary that follows a long layer in ``pp_leaky_res_tight``, and gaps of 12 to 365 cycles in ``pp_leaky_res_alternate``, whose small layers wait for their own loads (see No load lookahead across layers).
    * - Short passes on 7x7 layers
      - a 7x7 F(2x2) layer has 16 tiles, so each of its passes is 16 steps long, and the array idles for 9 cycles after every pass while the next weight set fills (see Short passes). This limits such layers to 64% busy, below the 71.1% that their weight reads allow at the memory model's 80% read ready. ``make perf-deep`` measures 61.29% on the 7x7x2,048-to-512 layer with KEEP, and 58.26% on 7x7x512-to-512 in the streaming order with KEEP, both reading their input once per band (1.00 times the least bytes for the second). The 7x7x512 streaming run also idles in 51 longer gaps of 15 to 415 cycles, about one every second output block, 10,562 cycles in all, seen with ``+mac_gaps=12``; their cause was not traced. With ``+mac_gaps=1`` the testbench prints the 9-cycle gaps. Direct 7x7 layers have passes of 7 steps and about 4 idle cycles a pass: 7x7x512-to-512 in direct mode is busy in 63.64% of cycles and 7x7x2,048-to-512 in 63.64%, where their weight reads would allow 100%.
    * - Resident order on narrow deep layers
