@@ -4,8 +4,11 @@
 FLOW_CI_TOOLS = poppy gatesyn
 
 # Simulator: compile and run one testbench. $(1) file list, $(2) top, $(3) seed,
-# $(4) module started from a random two-state value, $(5) plusargs.
-SIM_CMD = poppy sim -f {filelist} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut} {args}
+# $(4) module started from a random two-state value, $(5) plusargs. A run holds
+# one slot of the processor budget, so it compiles and simulates on one thread:
+# by default poppy starts eight and used 1.2 to 2 processors a run.
+SIM_CMD = poppy sim --threads 1 --build-threads 1 -f {filelist} --top {top} --seed {seed} \
+	--two-state=random:{seed} --two-state-module {dut} {args}
 
 # Synthesis lint of the whole design: latches, loops, undriven and multiply driven nets
 ELAB_CMD = gatesyn lint --top pnp_top --rules chip --no-latches -f
