@@ -84,7 +84,9 @@ def task_limit(task, measured, fixed):
 def run_task(sby_file, task, out, timeout, budget):
     workdir = os.path.join(out, task)
     cmd = ["sby", "-f", "-d", workdir, sby_file, task]
-    with budget.take():
+    # Take a slot for each solver: a proof runs the base case and the induction at once
+    mode, _ = task_options(sby_file, task)
+    with budget.take(2 if mode == "prove" else 1):
         start = time.time()
         # The run has a session of its own, so that a limit hit also stops the solvers
         code, log, cpu = run_tests.run_limited(cmd, ROOT, timeout)
