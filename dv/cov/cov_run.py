@@ -29,10 +29,16 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
 ]
-# Compile the model's per-cycle code at -O1: the long top-level cases run several
-# times faster than at -O0, and the build takes about as long again, where -O2 and
-# -Os cost far more build time for little more speed. Cold code stays at -O0.
-OPT_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
+# Compile the per-cycle code of the top-level model and of the FP library's
+# testbench at -O1 (cold code at -O0), because their cases run several times
+# faster than at -O0. Build the other unit testbenches wholly at -O0. Their
+# stimulus is one long function, which took up to 920 s to compile at -O1
+# against 81 s of processor time at -O0 (the DMA testbench), while their cases
+# take seconds. The FP library's longest case took 556 s of processor time at
+# -O0 against 55 s at -O1.
+OPT_O1 = ["-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
+OPT_FLAGS = {"tb_top": OPT_O1, "tb_pnp_fp": OPT_O1}
+OPT_FLAGS_UNIT = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 RUN_FLAGS = "+verilator+rand+reset+2"
 
 # Wall-clock limit of a case, from its cycle budget as in the test runner. The
@@ -47,6 +53,9 @@ BUILD_GUESS = {"tb_top": 900.0}
 BUILD_GUESS_OTHER = 120.0
 CASE_GUESS = 10.0
 CASE_BYTES_PER_SECOND = 20000.0
+
+# A build that runs this long has stalled, and fails
+BUILD_LIMIT = 7200.0
 
 print_lock = threading.Lock()
 
@@ -171,13 +180,14 @@ class Pool:
 
 
 def build(key, outdir, jobs, reuse=False):
-    """Verilate and compile one testbench; return (binary or None, seconds, log)."""
+    """Verilate and compile one testbench; return (binary or None, seconds, processor seconds, log)."""
     flist, top = key
     name = top + "__" + flist.replace("/", "_").replace(".f", "")
     mdir = os.path.join(outdir, "obj", name)
     log = os.path.join(outdir, "obj", name + ".log")
     sources = [flist, SCOPE_FILE] + flat_sources(flist)
-    cmd = ["verilator"] + VERILATOR_FLAGS + OPT_FLAGS + [SCOPE_FILE, "--top-module", top, "-f", flist]
+    cmd = ["verilator"] + VERILATOR_FLAGS + OPT_FLAGS.get(top, OPT_FLAGS_UNIT)
+    cmd += [SCOPE_FILE, "--top-module", top, "-f", flist]
     if TOP_SOURCE in sources:
         cmd.append(COVER_FILE)
         sources.append(COVER_FILE)
@@ -191,17 +201,19 @@ def build(key, outdir, jobs, reuse=False):
         built = os.path.getmtime(binary)
         if last_cmd == " ".join(cmd) and all(os.path.getmtime(os.path.join(ROOT, source)) < built
                                              for source in sources):
-            return binary, 0.0, log
+            return binary, 0.0, 0.0, log
 
     shutil.rmtree(mdir, ignore_errors=True)
     os.makedirs(mdir)
     cmd += ["-j", str(jobs)]
     start = time.time()
-    proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    code, text, cpu = run_tests.run_limited(cmd, ROOT, BUILD_LIMIT)
+    if code is None:
+        text += f"\nwall-clock limit of {BUILD_LIMIT:.0f} s hit\n"
     with open(log, "w") as handle:
-        handle.write(" ".join(cmd) + "\n" + proc.stdout + proc.stderr)
-    ok = proc.returncode == 0 and os.path.exists(binary)
-    return binary if ok else None, time.time() - start, log
+        handle.write(" ".join(cmd) + "\n" + text)
+    ok = code == 0 and os.path.exists(binary)
+    return binary if ok else None, time.time() - start, cpu, log
 
 
 def load_times(path):
@@ -209,7 +221,7 @@ def load_times(path):
         times = json.load(open(path))
     except (OSError, ValueError):
         times = {}
-    return {"builds": times.get("builds", {}), "cases": times.get("cases", {})}
+    return {key: times.get(key, {}) for key in ("builds", "build_cpu", "cases", "cpu")}
 
 
 def main():
@@ -278,7 +290,7 @@ def main():
     lock = threading.Lock()
     problems = []
     passed = []
-    new_times = {"builds": dict(last["builds"]), "cases": dict(last["cases"])}
+    new_times = {key: dict(value) for key, value in last.items()}
 
     def run_one(case, binary):
         name = case[0]
@@ -292,6 +304,7 @@ def main():
             ok = False
         with lock:
             new_times["cases"][name] = secs
+            new_times["cpu"][name] = cpu
             if ok:
                 passed.append(dat)
                 state = "XPASS" if base in known else "PASS"
@@ -303,13 +316,14 @@ def main():
             + ("" if ok else f"  log: {os.path.relpath(log, ROOT)}"))
 
     def build_one(key, jobs):
-        binary, secs, log = build(key, outdir, jobs, opts.reuse)
+        binary, secs, cpu, log = build(key, outdir, jobs, opts.reuse)
         state = "FAILED" if not binary else "built" if secs else "kept"
-        say(f"{state} {key[1]} from {key[0]} ({secs:.0f} s)"
+        say(f"{state} {key[1]} from {key[0]} ({secs:.0f} s, {cpu:.0f} s of processor time)"
             + ("" if binary else f"  log: {os.path.relpath(log, ROOT)}"))
         with lock:
             if secs:
                 new_times["builds"][" ".join(key)] = secs
+                new_times["build_cpu"][" ".join(key)] = cpu
             if not binary:
                 problems.append(f"build of {key[1]} from {key[0]} failed")
                 for case in by_bench[key]:
