@@ -184,6 +184,7 @@ def main():
     parser.add_argument("--timeout", type=float, default=0,
                         help="wall-clock limit of every case in seconds (default from each cycle budget)")
     parser.add_argument("--filter", default="")
+    parser.add_argument("--only", default="", help="comma-separated case names, such as acc_random.s2")
     parser.add_argument("--slowest", type=int, default=10, help="slowest cases listed at the end")
     parser.add_argument("--beside", default="",
                         help="a command run in a slot beside the cases, whose failure fails the run")
@@ -194,6 +195,8 @@ def main():
     if not template:
         sys.exit("SIM_CMD is not set")
     cases = [c for c in read_lists(opts.lists) if opts.filter in c[0]]
+    if opts.only:
+        cases = [c for c in cases if c[0] in opts.only.split(",")]
     if not cases:
         sys.exit("no test cases registered")
     known = read_known(os.path.join(ROOT, opts.known))

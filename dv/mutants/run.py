@@ -2,8 +2,8 @@
 """Apply each mutant of the table to a copy of the RTL and run its unit's tests.
 
 A mutant is killed when one of its tests fails, the testbench's cycle
-watchdog included. A build error or a wall-clock time-out is no kill, and no
-failure counts while the test list fails on the unchanged design.
+watchdog included, and the same case passes on the unchanged design. A build
+error or a wall-clock time-out is no kill.
 """
 import argparse
 import concurrent.futures
@@ -13,6 +13,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -88,9 +89,11 @@ def run_all(opts, budget):
         else:
             shutil.copytree(ROOT, work, ignore=skip)
 
-    def run_tests(work, test, stop_on_fail=False):
-        cmd = [sys.executable, "dv/run_tests.py", "--lists", f"dv/{test}/tests.list", "--out", "build/test",
+    def run_tests(work, test, stop_on_fail=False, only="", out="build/test"):
+        cmd = [sys.executable, "dv/run_tests.py", "--lists", f"dv/{test}/tests.list", "--out", out,
                "--known", "none", "--jobs", str(opts.test_jobs)]
+        if only:
+            cmd += ["--only", only]
         if opts.timeout:
             cmd += ["--timeout", str(opts.timeout)]
         if stop_on_fail:
@@ -103,20 +106,26 @@ def run_all(opts, budget):
     print("mutants: generating the test cases", flush=True)
     with budget.take():
         subprocess.run(["make", "-s", "cases", "BUILD=build"], cwd=base, check=True, stdout=subprocess.DEVNULL)
-    cases = [n for n in os.listdir(os.path.join(base, "build")) if n != "test"]
+    cases = [n for n in os.listdir(os.path.join(base, "build")) if n not in ("test", "base")]
 
-    # Check that every test list passes on the unchanged design, or no failure can count as a kill
-    tests = sorted({r["test"] for r in rows})
-    print(f"mutants: running {', '.join(tests)} on the unchanged design", flush=True)
-    with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
-        results = dict(zip(tests, pool.map(lambda t: run_tests(base, t), tests)))
-    clean = {t for t, proc in results.items() if proc.returncode == 0}
-    for test in tests:
-        print(f"{'PASS' if test in clean else 'FAIL':8} dv/{test}/tests.list on the unchanged design", flush=True)
+    # A failure counts as a kill only if the same case passes on the unchanged
+    # design. Each case that failed on a mutant runs there once, when first needed,
+    # because make test already runs every list on the same design.
+    base_runs = {}
+    base_lock = threading.Lock()
+
+    def passes_on_base(test, case):
+        with base_lock:
+            entry = base_runs.setdefault(case, {"lock": threading.Lock(), "passed": None})
+        with entry["lock"]:
+            if entry["passed"] is None:
+                proc = run_tests(base, test, only=case, out=f"build/base/{case}")
+                entry["passed"] = proc.returncode == 0 and re.search(rf"^PASS +{re.escape(case)} ",
+                                                                     proc.stdout, re.M) is not None
+                print(f"{'PASS' if entry['passed'] else 'FAIL':8} {case} on the unchanged design", flush=True)
+        return entry["passed"]
 
     def run(row):
-        if row["test"] not in clean:
-            return "NO-BASE", f"dv/{row['test']}/tests.list fails without the mutant"
         work = os.path.join(ROOT, opts.out, row["id"])
         copy_tree(work)
         for name in cases:
@@ -140,6 +149,7 @@ def run_all(opts, budget):
         seconds = time.monotonic() - start
         text = proc.stdout + proc.stderr
         state = "SURVIVED"
+        killer = ""
         if proc.returncode != 0:
             state = "BROKEN"
             for line in text.splitlines():
@@ -148,14 +158,18 @@ def run_all(opts, budget):
                     compiled = not re.search(r"^\S+:\d+: error:", log, re.M) and "wall-clock limit" not in log
                     ran_and_failed = "TEST FAILED" in log or re.search(r"^(ERROR|FATAL): ", log, re.M)
                     if compiled and ran_and_failed:
-                        state = "KILLED"
-                        break
+                        case = line.split()[1]
+                        if passes_on_base(row["test"], case):
+                            state, killer = "KILLED", case
+                            break
+                        state = "NO-BASE"
+                        killer = f"{case} fails without the mutant"
         if state == "SURVIVED" and row["id"] in waived:
             state = "WAIVED"
         # Keep the copy of a mutant that was not killed for its diagnosis
         if state == "KILLED":
             shutil.rmtree(work, ignore_errors=True)
-        return state, f"{seconds:.0f} s"
+        return state, f"{seconds:.0f} s" + (f", {killer}" if killer else "")
 
     # Run the mutants, at most opts.jobs at a time, each on its own copy
     states = {}
