@@ -107,20 +107,15 @@ def read_waived(path):
     return waived
 
 
-def report(data_path, exclusion_path, target, summary_path, root):
-    """Print the summary, write it to summary_path and return True when every target is met."""
-    excluded, reasons, errors = read_exclusions(exclusion_path, root)
+def fold(data_path, excluded):
+    """Fold the points of every instance onto their source position.
 
-    # Fold the points of every instance onto their source position
+    Returns the hit counts of lines, branches and cover points, keyed as the
+    summary counts them. Excluded lines are left out."""
     line_hits = collections.defaultdict(int)
     branch_hits = collections.defaultdict(int)
     cover_hits = collections.defaultdict(int)
-    try:
-        points = list(read_points(data_path))
-    except (OSError, ValueError) as exc:
-        print(f"cov: {exc}")
-        return False
-    for fields, count in points:
+    for fields, count in read_points(data_path):
         source = fields.get("f", "")
         kind = fields.get("t", "")
         if kind == "user" or fields.get("page", "").startswith("v_user"):
@@ -138,6 +133,19 @@ def report(data_path, exclusion_path, target, summary_path, root):
             if line not in excluded[source]:
                 key = (source, line, fields.get("n", ""), fields.get("o", ""))
                 branch_hits[key] = max(branch_hits[key], count)
+    return line_hits, branch_hits, cover_hits
+
+
+def report(data_path, exclusion_path, target, summary_path, root, cases=None):
+    """Print the summary, write it to summary_path and return True when every target is met.
+
+    cases, when given, are the names of the cases whose data was merged."""
+    excluded, reasons, errors = read_exclusions(exclusion_path, root)
+    try:
+        line_hits, branch_hits, cover_hits = fold(data_path, excluded)
+    except (OSError, ValueError) as exc:
+        print(f"cov: {exc}")
+        return False
 
     # Sum per file and per unit
     totals = collections.defaultdict(lambda: [0, 0, 0, 0])
@@ -199,6 +207,10 @@ def report(data_path, exclusion_path, target, summary_path, root):
         failures.append(f"{len(missed) + len(absent)} cover points missed")
     if not line_hits:
         failures.append("no RTL line points in the data")
+    if cases is not None:
+        out.append("")
+        out.append(f"cases merged: {len(cases)}")
+        out += [f"  {name}" for name in sorted(cases)]
     out.append("")
     out += [f"FAIL: {failure}" for failure in failures]
 

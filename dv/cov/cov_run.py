@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Build the testbenches with coverage, run every registered case once and merge the data."""
+"""Build the testbenches with coverage, run the listed cases once and merge the data."""
 import argparse
 import heapq
 import json
@@ -21,6 +21,7 @@ import slots  # noqa: E402
 import cov_report  # noqa: E402
 
 COVER_FILE = "dv/cov/pnp_cover.sv"
+CASE_LIST = "dv/cov/cases.list"
 SCOPE_FILE = "dv/cov/scope.vlt"
 TOP_SOURCE = "rtl/pnp_top.sv"
 VERILATOR_FLAGS = [
@@ -89,6 +90,27 @@ def first_seed_cases(pattern):
             taken.add(base)
             cases.append(case)
     return cases
+
+
+def read_case_list(path):
+    """Cases that coverage runs and leaves out: (run, left), by base name."""
+    run, left = set(), set()
+    for number, line in enumerate(open(path), 1):
+        words = line.split("#", 1)[0].split()
+        if not words:
+            continue
+        if len(words) != 2 or words[0] not in ("run", "left"):
+            sys.exit(f"{path}:{number}: expected run NAME or left NAME")
+        (run if words[0] == "run" else left).add(words[1])
+    return run, left
+
+
+def coverage_cases(pattern, skips=None, case_skips=None):
+    """First-seed cases, less the testbenches and cases of the skip lists."""
+    skips = read_skips(os.path.join(ROOT, skips or "dv/cov/skipped_benches.list"))
+    case_skips = read_case_skips(os.path.join(ROOT, case_skips or "dv/cov/skipped_cases.list"))
+    return [c for c in first_seed_cases(pattern)
+            if (c[1], c[2]) not in skips and c[0].rsplit(".s", 1)[0] not in case_skips]
 
 
 def read_skips(path):
@@ -237,6 +259,8 @@ def main():
     parser.add_argument("--skips", default="dv/cov/skipped_benches.list")
     parser.add_argument("--case-skips", default="dv/cov/skipped_cases.list")
     parser.add_argument("--filter", default="", help="run only the cases whose name holds this")
+    parser.add_argument("--all", action="store_true",
+                        help=f"run every case, not only those of {CASE_LIST}")
     parser.add_argument("--reuse", action="store_true",
                         help="keep each build of the last run that is newer than its sources")
     parser.add_argument("--target", type=float, default=90.0)
@@ -271,6 +295,20 @@ def main():
     for name, why in sorted(skipped_cases.items()):
         say(f"skipped case {name}: {why}")
     cases = [c for c in cases if c[0].rsplit(".s", 1)[0] not in skipped_cases]
+
+    # Run the cases of the list, and every case that it does not name yet
+    if opts.all:
+        say(f"every case, without {CASE_LIST}")
+    else:
+        listed, left = read_case_list(os.path.join(ROOT, CASE_LIST))
+        bases = {c[0].rsplit(".s", 1)[0] for c in cases}
+        for name in sorted((listed | left) - bases):
+            say(f"{CASE_LIST} names {name}, which is no registered case")
+        new = sorted(b for b in bases if b not in listed and b not in left)
+        say(f"{len(bases & listed)} cases from {CASE_LIST}, {len(bases & left)} left out as adding no point")
+        for name in new:
+            say(f"not in {CASE_LIST}, so run: {name}")
+        cases = [c for c in cases if c[0].rsplit(".s", 1)[0] not in left]
     if opts.filter:
         cases = [c for c in cases if opts.filter in c[0]]
         say(f"only the cases whose name holds '{opts.filter}'; no figure is checked")
@@ -377,8 +415,9 @@ def main():
             return 1
 
     # Summarise and check the targets
+    merged_cases = [os.path.basename(path)[:-len(".dat")] for path in passed]
     report_ok = cov_report.report(merged, os.path.join(ROOT, opts.exclusions), opts.target,
-                                  os.path.join(outdir, "summary.txt"), ROOT)
+                                  os.path.join(outdir, "summary.txt"), ROOT, merged_cases)
     for problem in problems:
         say(problem)
     if opts.filter:
