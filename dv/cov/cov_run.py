@@ -297,6 +297,7 @@ def main():
     cases = [c for c in cases if c[0].rsplit(".s", 1)[0] not in skipped_cases]
 
     # Run the cases of the list, and every case that it does not name yet
+    spare = []
     if opts.all:
         say(f"every case, without {CASE_LIST}")
     else:
@@ -308,6 +309,7 @@ def main():
         say(f"{len(bases & listed)} cases from {CASE_LIST}, {len(bases & left)} left out as adding no point")
         for name in new:
             say(f"not in {CASE_LIST}, so run: {name}")
+        spare = [c for c in cases if c[0].rsplit(".s", 1)[0] in left]
         cases = [c for c in cases if c[0].rsplit(".s", 1)[0] not in left]
     if opts.filter:
         cases = [c for c in cases if opts.filter in c[0]]
@@ -320,7 +322,7 @@ def main():
     by_bench = {}
     for case in cases:
         by_bench.setdefault((case[1], case[2]), []).append(case)
-    case_expect = {c[0]: last["cases"].get(c[0]) or case_guess(c) for c in cases}
+    case_expect = {c[0]: last["cases"].get(c[0]) or case_guess(c) for c in cases + spare}
     budget = slots.Slots(opts.jobs or os.cpu_count() or 2)
     say(f"{len(cases)} cases on {len(by_bench)} testbenches, {budget.describe()}")
 
@@ -353,6 +355,8 @@ def main():
         say(f"{state:5} {name} ({secs:.0f} s, {cpu:.0f} s of processor time)"
             + ("" if ok else f"  log: {os.path.relpath(log, ROOT)}"))
 
+    binaries = {}
+
     def build_one(key, jobs):
         binary, secs, cpu, log = build(key, outdir, jobs, opts.reuse)
         state = "FAILED" if not binary else "built" if secs else "kept"
@@ -367,36 +371,73 @@ def main():
                 for case in by_bench[key]:
                     problems.append(f"{case[0]} not run: its testbench did not build")
                 return
+            binaries[key] = binary
         for case in by_bench[key]:
             pool.submit(case_expect[case[0]], 1, run_one, case, binary)
 
-    # Queue every build; each queues its cases when done. The priority is the
-    # longest chain of work behind a job, so the top-level build and its longest
-    # cases start first, and short unit cases fill the slots that are left.
-    for key, bench_cases in by_bench.items():
-        expect = last["builds"].get(" ".join(key)) or BUILD_GUESS.get(key[1], BUILD_GUESS_OTHER)
-        longest = max(case_expect[c[0]] for c in bench_cases)
-        # Compile the top level on half the slots, and each unit bench on one,
-        # because only the top-level build is on the longest path
-        jobs = max(2, budget.count // 2) if key[1] in BUILD_GUESS else 1
-        pool.submit(expect + longest, jobs, build_one, key, jobs)
-    pool.run()
-    budget.close()
+    def run_round(round_cases):
+        """Build the testbenches that are still missing and run the cases."""
+        by_bench.clear()
+        for case in round_cases:
+            by_bench.setdefault((case[1], case[2]), []).append(case)
 
-    with open(times_path, "w") as handle:
-        json.dump(new_times, handle, indent=1, sort_keys=True)
-    for error in pool.errors:
-        print(error)
-        problems.append("the coverage runner stopped on an internal error")
-    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
-    say(f"{len(passed)} of {len(cases)} cases passed and give data "
-        f"({time.time() - started:.0f} s for builds and runs, "
-        f"{usage.ru_utime + usage.ru_stime:.0f} s of processor time)")
+        # Queue every build; each queues its cases when done. The priority is the
+        # longest chain of work behind a job, so the top-level build and its longest
+        # cases start first, and short unit cases fill the slots that are left.
+        for key, bench_cases in by_bench.items():
+            if key in binaries:
+                for case in bench_cases:
+                    pool.submit(case_expect[case[0]], 1, run_one, case, binaries[key])
+                continue
+            expect = last["builds"].get(" ".join(key)) or BUILD_GUESS.get(key[1], BUILD_GUESS_OTHER)
+            longest = max(case_expect[c[0]] for c in bench_cases)
+            # Compile the top level on half the slots, and each unit bench on one,
+            # because only the top-level build is on the longest path
+            jobs = max(2, budget.count // 2) if key[1] in BUILD_GUESS else 1
+            pool.submit(expect + longest, jobs, build_one, key, jobs)
+        pool.run()
+        with open(times_path, "w") as handle:
+            json.dump(new_times, handle, indent=1, sort_keys=True)
+        for error in pool.errors:
+            print(error)
+            problems.append("the coverage runner stopped on an internal error")
+        pool.errors.clear()
+        usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+        say(f"{len(passed)} of {len(cases)} cases passed and give data "
+            f"({time.time() - started:.0f} s for builds and runs, "
+            f"{usage.ru_utime + usage.ru_stime:.0f} s of processor time)")
+
+    run_round(cases)
     if not passed:
+        budget.close()
         say("no coverage data")
         return 1
+    report_ok = merge_and_report(passed, outdir, opts)
 
-    # Merge the data of the passing cases
+    # Should the listed cases miss a target, as after a change of the design or
+    # of the cover points, run the cases that the list leaves out as well
+    if not report_ok and not problems and spare and not opts.filter:
+        say(f"the cases of {CASE_LIST} miss a target, so the {len(spare)} cases that it leaves out "
+            f"run as well; choose the list again with make coverage-select")
+        cases += spare
+        run_round(spare)
+        report_ok = merge_and_report(passed, outdir, opts)
+    budget.close()
+
+    for problem in problems:
+        say(problem)
+    if opts.filter:
+        say(f"coverage of a filtered run is not checked ({time.time() - started:.0f} s)")
+        return 1 if problems else 0
+    if problems or not report_ok:
+        say(f"coverage FAILED ({time.time() - started:.0f} s)")
+        return 1
+    say(f"coverage passed ({time.time() - started:.0f} s)")
+    return 0
+
+
+def merge_and_report(passed, outdir, opts):
+    """Merge the data of the passing cases, print the summary and check the targets."""
     merged = os.path.join(outdir, "merged.dat")
     info = os.path.join(outdir, "merged.info")
     annotate = os.path.join(outdir, "annotate")
@@ -412,22 +453,12 @@ def main():
         if proc.returncode != 0:
             print(proc.stdout + proc.stderr)
             say(f"{cmd[0]} {cmd[1]} failed")
-            return 1
+            return False
 
     # Summarise and check the targets
     merged_cases = [os.path.basename(path)[:-len(".dat")] for path in passed]
-    report_ok = cov_report.report(merged, os.path.join(ROOT, opts.exclusions), opts.target,
-                                  os.path.join(outdir, "summary.txt"), ROOT, merged_cases)
-    for problem in problems:
-        say(problem)
-    if opts.filter:
-        say(f"coverage of a filtered run is not checked ({time.time() - started:.0f} s)")
-        return 1 if problems else 0
-    if problems or not report_ok:
-        say(f"coverage FAILED ({time.time() - started:.0f} s)")
-        return 1
-    say(f"coverage passed ({time.time() - started:.0f} s)")
-    return 0
+    return cov_report.report(merged, os.path.join(ROOT, opts.exclusions), opts.target,
+                             os.path.join(outdir, "summary.txt"), ROOT, merged_cases)
 
 
 if __name__ == "__main__":
