@@ -406,14 +406,15 @@ class Descriptor:
             return spec.CHECK_BLOCKS
         regions = self.regions()
         extents = {name: self.region_extent(region) for name, region in regions.items()}
-        if any(last >= spec.SPAD_WORDS for _, last in extents.values()):
+        tensors = self.spad_tensors()
+        if any(last >= spec.SPAD_WORDS for _, last in list(extents.values()) + list(tensors.values())):
             return spec.CHECK_REGION_FIT
         names = sorted(extents)
         for index, first in enumerate(names):
             for second in names[index + 1:]:
                 if overlaps(extents[first], extents[second]):
                     return spec.CHECK_OVERLAP
-        for tensor in self.spad_tensors().values():
+        for tensor in tensors.values():
             if any(overlaps(tensor, extent) for extent in extents.values()):
                 return spec.CHECK_OVERLAP
         weight_bytes, records = self.group_sizes()

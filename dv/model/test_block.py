@@ -70,6 +70,36 @@ def test_each_check(check, changes):
     assert desc.check() == check
 
 
+# Resident tensors of 60 words (SRC) and 120 words (DST) that end at word 65,535, or one word later
+SPAD_END = spec.SPAD_WORDS * spec.SPAD_WORD_BYTES
+SRC_TENSOR = dict(src_spad=1, in_row_pitch=160, in_plane_pitch=960)
+DST_TENSOR = dict(dst_spad=1, out_row_pitch=160, out_plane_pitch=960)
+TENSOR_ENDS = [
+    (0, dict(SRC_TENSOR, in_addr=SPAD_END - 960)),
+    (spec.CHECK_REGION_FIT, dict(SRC_TENSOR, in_addr=SPAD_END - 960 + 16)),
+    (spec.CHECK_REGION_FIT, dict(SRC_TENSOR, in_addr=SPAD_END - 16)),
+    (0, dict(DST_TENSOR, out_addr=SPAD_END - 1920)),
+    (spec.CHECK_REGION_FIT, dict(DST_TENSOR, out_addr=SPAD_END - 1920 + 16)),
+    (spec.CHECK_REGION_FIT, dict(DST_TENSOR, out_addr=SPAD_END - 16)),
+]
+
+
+@pytest.mark.parametrize("check,changes", TENSOR_ENDS)
+def test_resident_tensor_fits_the_scratchpad(check, changes):
+    desc = dataclasses.replace(valid_descriptor(), **changes)
+    last = max(last for _, last in desc.spad_tensors().values())
+    assert last == spec.SPAD_WORDS - 1 if check == 0 else last >= spec.SPAD_WORDS
+    assert desc.check() == check
+
+
+def test_region_fit_comes_before_overlap_for_a_tensor():
+    desc = dataclasses.replace(valid_descriptor(), **dict(DST_TENSOR, out_addr=SPAD_END - 1920 + 16))
+    desc.out_base1 = spec.SPAD_WORDS - 150
+    assert desc.check() == spec.CHECK_REGION_FIT
+    desc.out_addr -= 16
+    assert desc.check() == spec.CHECK_OVERLAP
+
+
 def test_pool_band_rule_only_in_row_tile_modes():
     desc = dataclasses.replace(valid_descriptor(), mode=spec.MODE_F2, pool=1, band_rows=3, in_pp=200, out_pp=100)
     desc.in_base1 = 1000
@@ -196,3 +226,14 @@ def test_event_wait_and_set():
     block.sync()
     assert block.apb_read(spec.EVENT)[0] == 0x80
     assert block.apb_read(spec.CONS_IDX)[0] == 1
+
+
+def test_resident_tensor_past_the_end_halts_the_block():
+    block, descs = make_block(1)
+    descs[0].dst_spad, descs[0].out_row_pitch, descs[0].out_plane_pitch = 1, 160, 960
+    descs[0].out_addr = SPAD_END - 960 + 16
+    block.mem.write(0x4000, descs[0].pack())
+    block.apb_write(spec.PROD_IDX, 1)
+    assert block.apb_read(spec.ERR_CODE)[0] == spec.ERR_INVALID | spec.CHECK_REGION_FIT << 8
+    assert block.apb_read(spec.ERR_ADDR_LO)[0] == 0x4000
+    assert block.irq_error() and block.halted
