@@ -321,17 +321,17 @@ class Block:
                 return False
         desc = Descriptor.unpack(self.mem.read(ring_addr, spec.DESC_BYTES))
 
-        # Checks
-        check = desc.check()
-        if check:
-            self.fail(spec.ERR_INVALID, ring_addr, check=check)
-            return False
-
-        # Events
+        # Wait for events and consume them
         if desc.event_wait & ~self.event:
             self.waiting = True
             return False
         self.event &= ~desc.event_wait
+
+        # Check once the waits are met, so an invalid descriptor has consumed its flags
+        check = desc.check()
+        if check:
+            self.fail(spec.ERR_INVALID, ring_addr, check=check)
+            return False
 
         # Loads
         must, may = self.load_beats(desc)

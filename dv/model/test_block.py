@@ -228,6 +228,35 @@ def test_event_wait_and_set():
     assert block.apb_read(spec.CONS_IDX)[0] == 1
 
 
+def test_invalid_descriptor_waits_for_its_events():
+    block, descs = make_block(1)
+    descs[0].event_wait, descs[0].event_set, descs[0].band_rows = 0x3, 0x80, 0
+    block.mem.write(0x4000, descs[0].pack())
+    block.apb_write(spec.EVENT_SET, 0x5)
+    block.apb_write(spec.PROD_IDX, 1)
+    assert block.waiting and block.apb_read(spec.STATUS)[0] == spec.STATUS_BUSY | spec.STATUS_EVENT_WAIT
+    assert block.apb_read(spec.ERR_CODE)[0] == 0
+    assert not block.irq_error()
+
+    # Report the error once the last flag is set, with the flags consumed and none set
+    block.apb_write(spec.EVENT_SET, 0x2)
+    assert block.halted and not block.waiting
+    assert block.apb_read(spec.ERR_CODE)[0] == spec.ERR_INVALID | spec.CHECK_BAND << 8
+    assert block.apb_read(spec.ERR_INDEX)[0] == 0
+    assert block.apb_read(spec.CONS_IDX)[0] == 0
+    assert block.apb_read(spec.EVENT)[0] == 0x4
+    assert block.irq_error()
+
+    # Wait again after ERR_CLEAR, because the first start consumed the flags
+    block.apb_write(spec.IRQ_STATUS, spec.IRQ_ERROR)
+    block.apb_write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ERR_CLEAR)
+    assert block.waiting and not block.halted and not block.irq_error()
+    block.apb_write(spec.EVENT_SET, 0x3)
+    assert block.halted and block.apb_read(spec.EVENT)[0] == 0x4
+    block.apb_write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ABORT)
+    assert block.apb_read(spec.CONS_IDX)[0] == 1 and not block.halted
+
+
 def test_resident_tensor_past_the_end_halts_the_block():
     block, descs = make_block(1)
     descs[0].dst_spad, descs[0].out_row_pitch, descs[0].out_plane_pitch = 1, 160, 960
