@@ -624,6 +624,8 @@ module tb_pnp_cmd;
       "reset": test_reset();
       "random": test_random();
       "random_errors": test_random_errors();
+      "enable": test_enable();
+      "abort_meet": test_abort_meet();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(10);

@@ -1315,3 +1315,285 @@ task automatic test_random_errors();
     expect_eq("STATUS after the round", status, 0);
   end
 endtask
+
+// Writes of CTRL.ENABLE
+
+task automatic test_enable();
+  int base_handed;
+  int fetches_before;
+  idx_t head;
+  idx_t start;
+  longint enable_at;
+  reset_dut();
+  setup_ring(random_base(), 4);
+  wr(REG_IRQ_ENABLE, 32'h7);
+  wr(REG_CTRL, CT_ENABLE);
+  t_auto = 1'b0;
+
+  $display("enable: CNT_CLEAR without ENABLE clears ENABLE");
+  wr(REG_CTRL, CT_CNT_CLEAR);
+  expect_reg(REG_CTRL, 32'h0);
+  push_desc(1'b0, 1'b0, 8'h0, 8'h0);
+  kick();
+  expect_quiet(60, "after CNT_CLEAR without ENABLE");
+  expect_reg(REG_CONS_IDX, 32'h0);
+  wr(REG_CTRL, CT_ENABLE | CT_CNT_CLEAR);
+  expect_reg(REG_CTRL, CT_ENABLE);
+  wait_handed(1);
+  complete_head();
+  poll_reg(REG_CONS_IDX, 32'(tb_prod));
+
+  $display("enable: a write without byte 0 leaves ENABLE");
+  wr(REG_CTRL, 32'h0, 4'b1110);
+  expect_reg(REG_CTRL, CT_ENABLE);
+
+  $display("enable: ABORT without ENABLE clears ENABLE");
+  wr(REG_CTRL, CT_ABORT);
+  poll_reg(REG_IRQ_STATUS, IRQ_ABORT_DONE, IRQ_ABORT_DONE);
+  wr(REG_IRQ_STATUS, 32'h7);
+  expect_reg(REG_CTRL, 32'h0);
+  push_desc(1'b0, 1'b0, 8'h0, 8'h0);
+  kick();
+  expect_quiet(60, "after ABORT without ENABLE");
+
+  $display("enable: ERR_CLEAR outside a halt without ENABLE keeps ENABLE clear");
+  wr(REG_CTRL, CT_ERR_CLEAR);
+  expect_reg(REG_CTRL, 32'h0);
+  expect_quiet(60, "after ERR_CLEAR without ENABLE");
+  wr(REG_CTRL, CT_ENABLE);
+  wait_handed(2);
+  complete_head();
+  poll_reg(REG_CONS_IDX, 32'(tb_prod));
+
+  $display("enable: ERR_CLEAR without ENABLE leaves the halt but fetches nothing");
+  push_desc(1'b0, 1'b0, 8'h0, 8'h0);
+  push_desc(1'b0, 1'b0, 8'h0, 8'h0);
+  base_handed = handed;
+  kick();
+  wait_handed(base_handed + 1);
+  head = held[0].idx;
+  invalid(head, INV_STRIP);
+  forget(head);
+  drain_held(1'b0);
+  wait_halt();
+  expect_error(ERR_INVALID, INV_STRIP, head, entry_addr(head));
+  wr(REG_IRQ_STATUS, 32'h7);
+  fetches_before = fetches;
+  base_handed = handed;
+  wr(REG_CTRL, CT_ERR_CLEAR);
+  expect_reg(REG_CTRL, 32'h0);
+  expect_reg(REG_STATUS, 32'h0);
+  expect_quiet(60, "after ERR_CLEAR without ENABLE");
+  expect_reg(REG_CONS_IDX, 32'(head));
+  enable_at = cnt;
+  wr(REG_CTRL, CT_ENABLE);
+  wait_handed(base_handed + 2);
+  if (fetch_cnt[head] <= enable_at) fail("failing entry not fetched again");
+  expect_eq("fetches after ENABLE", fetches, fetches_before + 2);
+  complete_head();
+  complete_head();
+  poll_reg(REG_CONS_IDX, 32'(tb_prod));
+  expect_reg(REG_STATUS, 32'h0);
+
+  $display("enable: ENABLE cleared while a fetch is in flight");
+  f_lat_min = 150;
+  f_lat_max = 150;
+  start = tb_prod;
+  for (int i = 0; i < 4; i++) push_desc(1'b0, 1'b0, 8'h0, 8'h0);
+  fetches_before = fetches;
+  base_handed = handed;
+  kick();
+  while (fetches < fetches_before + 2) @(posedge clk);
+  wr(REG_CTRL, 32'h0);
+  if (!fetch_q.size()) fail("the second fetch ended before ENABLE was cleared");
+  expect_reg(REG_CTRL, 32'h0);
+  wait_handed(base_handed + 2);
+  expect_quiet(400, "with ENABLE clear");
+  expect_eq("fetches with ENABLE clear", fetches, fetches_before + 2);
+  expect_reg(REG_STATUS, ST_BUSY, ST_BUSY | ST_HALTED | ST_ABORTING);
+  complete_head();
+  complete_head();
+  poll_reg(REG_CONS_IDX, 32'(next_idx(start, 2)));
+  expect_quiet(100, "with ENABLE clear and nothing running");
+  expect_reg(REG_STATUS, 32'h0);
+
+  $display("enable: setting ENABLE again fetches the rest");
+  f_lat_min = 4;
+  f_lat_max = 30;
+  wr(REG_CTRL, CT_ENABLE);
+  wait_handed(base_handed + 4);
+  complete_head();
+  complete_head();
+  poll_reg(REG_CONS_IDX, 32'(tb_prod));
+  expect_eq("fetches of the four entries", fetches, fetches_before + 4);
+  expect_reg(REG_STATUS, 32'h0);
+endtask
+
+// ABORT and ERR_CLEAR against errors and halts
+
+// Value of o_abort in each cycle of the APB accesses since the last clear, setup and access phases in turn
+logic apb_abort_log[$];
+bit apb_abort_logging = 1'b0;
+
+always @(posedge clk) begin
+  if (psel && apb_abort_logging) apb_abort_log.push_back(abort);
+end
+
+// Fail one descriptor on a read error, drain the rest and wait for the halt
+task automatic halt_on_error(input int count, output idx_t head, output addr_t addr);
+  int base_handed = handed;
+  for (int i = 0; i < count; i++) push_desc(1'b0, 1'b0, 8'h0, 8'h0);
+  kick();
+  wait_handed(base_handed + 1);
+  head = held[0].idx;
+  addr = {8'($urandom), 32'($urandom)} & ~40'h1F;
+  dma_error(ERR_RD_DECERR, head, addr);
+  drain_held(1'b0);
+  wait_halt();
+  expect_error(ERR_RD_DECERR, 8'h0, head, addr);
+  wr(REG_IRQ_STATUS, 32'h7);
+endtask
+
+// The end of an abort that discarded every queued entry, with the recorded error kept
+task automatic expect_discarded(input int fetches_before, input int handed_before,
+                                input logic [3:0] code, input idx_t idx, input addr_t addr);
+  poll_reg(REG_IRQ_STATUS, IRQ_ABORT_DONE, IRQ_ABORT_DONE);
+  wait_cycles(20);
+  expect_reg(REG_STATUS, 32'h0);
+  expect_reg(REG_CONS_IDX, 32'(tb_prod));
+  expect_reg(REG_IRQ_STATUS, IRQ_ABORT_DONE);
+  if (irq_error) fail("o_irq_error high after the abort");
+  expect_eq("fetches during the abort", fetches, fetches_before);
+  expect_eq("hand-overs during the abort", handed, handed_before);
+  expect_error(code, 8'h0, idx, addr);
+  wr(REG_IRQ_STATUS, 32'h7);
+endtask
+
+task automatic test_abort_meet();
+  logic [31:0] data;
+  logic [31:0] status;
+  logic slverr;
+  int fetches_before;
+  int handed_before;
+  idx_t head;
+  idx_t younger;
+  addr_t a_first;
+  addr_t a_other;
+  reset_dut();
+  setup_ring(random_base(), 4);
+  wr(REG_IRQ_ENABLE, 32'h7);
+  wr(REG_CTRL, CT_ENABLE);
+  t_auto = 1'b0;
+
+  $display("abort_meet: ABORT and ERR_CLEAR in one write during a halt, back to back");
+  halt_on_error(3, head, a_first);
+  fetches_before = fetches;
+  handed_before  = handed;
+  @(negedge clk);
+  apb_abort_log.delete();
+  apb_abort_logging = 1'b1;
+  apb_xfer(1'b1, REG_CTRL, CT_ENABLE | CT_ABORT | CT_ERR_CLEAR, 4'hF, 1'b0, data, slverr);
+  apb_xfer(1'b0, REG_STATUS, '0, '0, 1'b1, status, slverr);
+  @(negedge clk);
+  apb_abort_logging = 1'b0;
+  if (apb_abort_log.size() != 4) fail("access phases of the back-to-back pair not logged");
+  else if (apb_abort_log[2]) begin
+    expect_eq("STATUS.HALTED and ABORTING after ABORT with ERR_CLEAR",
+              status & (ST_HALTED | ST_ABORTING), ST_HALTED | ST_ABORTING);
+  end else begin
+    $display("abort_meet: the abort had ended before the STATUS read");
+  end
+  expect_discarded(fetches_before, handed_before, ERR_RD_DECERR, head, a_first);
+
+  $display("abort_meet: ABORT and ERR_CLEAR in one write during a halt, abort held open");
+  halt_on_error(3, head, a_first);
+  fetches_before = fetches;
+  handed_before  = handed;
+  // Hold the datapath busy so that the abort stays open while STATUS is read
+  dp_busy <= 1'b1;
+  wr(REG_CTRL, CT_ENABLE | CT_ABORT | CT_ERR_CLEAR);
+  wait_cycles(10);
+  expect_reg(REG_STATUS, ST_HALTED | ST_ABORTING, ~ST_BUSY);
+  if (!abort) fail("o_abort low while aborting");
+  expect_quiet(50, "while the abort runs");
+  expect_reg(REG_STATUS, ST_HALTED | ST_ABORTING, ~ST_BUSY);
+  dp_busy <= 1'b0;
+  expect_discarded(fetches_before, handed_before, ERR_RD_DECERR, head, a_first);
+
+  $display("abort_meet: ERR_CLEAR during an abort from a halt, abort held open");
+  halt_on_error(4, head, a_first);
+  fetches_before = fetches;
+  handed_before  = handed;
+  dp_busy <= 1'b1;
+  wr(REG_CTRL, CT_ENABLE | CT_ABORT);
+  wait_cycles(10);
+  expect_reg(REG_STATUS, ST_HALTED | ST_ABORTING, ~ST_BUSY);
+  wr(REG_CTRL, CT_ENABLE | CT_ERR_CLEAR);
+  expect_reg(REG_STATUS, ST_ABORTING, ~ST_BUSY);
+  expect_quiet(50, "after ERR_CLEAR during an abort");
+  expect_reg(REG_STATUS, ST_ABORTING, ~ST_BUSY);
+  dp_busy <= 1'b0;
+  expect_discarded(fetches_before, handed_before, ERR_RD_DECERR, head, a_first);
+
+  $display("abort_meet: ERR_CLEAR during an abort from a halt, back to back");
+  halt_on_error(4, head, a_first);
+  fetches_before = fetches;
+  handed_before  = handed;
+  @(negedge clk);
+  apb_abort_log.delete();
+  apb_abort_logging = 1'b1;
+  apb_xfer(1'b1, REG_CTRL, CT_ENABLE | CT_ABORT, 4'hF, 1'b0, data, slverr);
+  apb_xfer(1'b1, REG_CTRL, CT_ENABLE | CT_ERR_CLEAR, 4'hF, 1'b1, data, slverr);
+  apb_xfer(1'b0, REG_STATUS, '0, '0, 1'b1, status, slverr);
+  @(negedge clk);
+  apb_abort_logging = 1'b0;
+  if (apb_abort_log.size() != 6) fail("access phases of the back-to-back writes not logged");
+  else if (apb_abort_log[3]) begin
+    expect_eq("STATUS.HALTED after ERR_CLEAR during the abort", status & ST_HALTED, 0);
+    if (apb_abort_log[4])
+      expect_eq("STATUS.ABORTING after ERR_CLEAR", status & ST_ABORTING, ST_ABORTING);
+  end else begin
+    $display("abort_meet: the abort had ended before ERR_CLEAR");
+  end
+  expect_discarded(fetches_before, handed_before, ERR_RD_DECERR, head, a_first);
+
+  $display("abort_meet: ABORT after an error is recorded, before the halt");
+  for (int i = 0; i < 4; i++) push_desc(i == 0, 1'b0, 8'h0, 8'h0);
+  handed_before = handed;
+  kick();
+  wait_handed(handed_before + 4);
+  head = held[0].idx;
+  younger = next_idx(head, 1);
+  a_first = {8'($urandom), 32'($urandom)} & ~40'h1F;
+  a_other = {8'($urandom), 32'($urandom)} & ~40'h1F;
+  dma_error(ERR_WR_DECERR, younger, a_first);
+  wait_cycles(5);
+  expect_reg(REG_STATUS, 32'h0, ST_HALTED);
+  expect_error(ERR_WR_DECERR, 8'h0, younger, a_first);
+  fetches_before = fetches;
+  handed_before  = handed;
+  dp_busy <= 1'b1;
+  wr(REG_CTRL, CT_ENABLE | CT_ABORT);
+  expect_reg(REG_STATUS, ST_ABORTING, ST_ABORTING | ST_HALTED);
+
+  $display("abort_meet: errors of draining bursts during the abort are not recorded");
+  dma_error(ERR_RD_SLVERR, head, a_other);
+  wait_cycles(3);
+  dma_error(ERR_WR_SLVERR, next_idx(head, 2), a_other);
+  wait_cycles(3);
+  expect_error(ERR_WR_DECERR, 8'h0, younger, a_first);
+  // The oldest entry reports done while it drains, which must not complete it
+  drain_held(1'b1);
+  wait_cycles(20);
+  expect_reg(REG_STATUS, ST_ABORTING, ST_ABORTING | ST_HALTED);
+  dp_busy <= 1'b0;
+  expect_discarded(fetches_before, handed_before, ERR_WR_DECERR, younger, a_first);
+
+  $display("abort_meet: the engine runs the next descriptor");
+  t_auto = 1'b1;
+  push_desc(1'b1, 1'b0, 8'h0, 8'h0);
+  kick();
+  poll_reg(REG_CONS_IDX, 32'(tb_prod));
+  poll_reg(REG_IRQ_STATUS, IRQ_DONE);
+  expect_error(ERR_WR_DECERR, 8'h0, younger, a_first);
+endtask
