@@ -423,13 +423,17 @@ class Case:
         # Scratchpad plan
         reserved = []
         if desc.dst_spad:
-            reserved.append(self.place_spad_tensor(desc))
+            reserved.append(self.place_spad_tensor(desc, item.get("dst_last_word")))
         if desc.src_spad:
             source = self.layers[self.source][1]
             desc.in_addr = source.out_addr
             desc.in_row_pitch = source.out_row_pitch
             desc.in_plane_pitch = source.out_plane_pitch
             reserved.append(source.spad_tensors()["DST"])
+            if item.get("src_last_word") is not None:
+                # Move the source tensor so that its last word is the given one
+                desc.in_addr += (int(item["src_last_word"]) - desc.spad_tensors()["SRC"][1]) * spec.SPAD_WORD_BYTES
+                reserved.append(desc.spad_tensors()["SRC"])
         pins, floor = self.region_pins(item)
         if item["stream"] == "auto":
             # Choose the streaming order only where the resident order does not fit, as software does
@@ -609,12 +613,14 @@ class Case:
             data[channel * 16 : channel * 16 + 16] = record
         return bytes(data)
 
-    def place_spad_tensor(self, desc):
+    def place_spad_tensor(self, desc, last_word=None):
         words = desc.words_per_row(desc.final_w)
         row_pitch = words * 16 + 16 * int(self.rng.integers(0, 2))
         plane_pitch = desc.final_h * row_pitch + 16 * int(self.rng.integers(0, 3))
         size = (desc.ob - 1) * plane_pitch + (desc.final_h - 1) * row_pitch + words * 16
         addr = (SPAD_BYTES - size - 4096) // 256 * 256
+        if last_word is not None:
+            addr = (int(last_word) + 1) * spec.SPAD_WORD_BYTES - size
         desc.out_addr, desc.out_row_pitch, desc.out_plane_pitch = addr, row_pitch, plane_pitch
         return desc.spad_tensors()["DST"]
 
