@@ -1291,6 +1291,65 @@ class Generator:
         driver.read(spec.EVENT)
         self.closing(driver)
 
+    def flow_invalid_wait(self, driver, descs, queued):
+        """An invalid descriptor behind an event wait: no error until software sets the last flag."""
+        self.header(driver)
+        self.program(driver)
+        budget = self.case.budget(descs)
+        driver.write(spec.EVENT_SET, int(self.data.get("event_preset", 0)))
+        driver.mark()
+        self.queue(driver, queued)
+        if not driver.block.waiting:
+            raise CaseError("the invalid descriptor must wait on events")
+        cons = driver.block.cons
+        driver.comment("the invalid descriptor waits on an event, and no error is reported")
+        driver.wait_status(spec.STATUS_EVENT_WAIT | spec.STATUS_BUSY, 0x13, budget)
+        driver.emit(f"wait_reg {spec.CONS_IDX:03x} {cons:x} fff {budget}")
+        driver.block.sync()
+        driver.idle(500)
+        for addr in (spec.STATUS, spec.IRQ_STATUS, spec.CONS_IDX, spec.ERR_CODE, spec.ERR_INDEX, spec.EVENT):
+            driver.read(addr)
+        driver.emit("expect_irq error 0")
+        release = [int(value) for value in self.data["event_writes"]]
+
+        # Set the missing flags, then expect the error with the flags consumed
+        driver.comment("software sets the missing flag")
+        driver.write(spec.EVENT_SET, release[0])
+        driver.wait_irq("error", budget)
+        driver.comment("registers at the halt")
+        for addr in (spec.STATUS, spec.IRQ_STATUS, spec.CONS_IDX, spec.ERR_CODE, spec.ERR_INDEX, spec.EVENT):
+            driver.read(addr)
+        driver.read(spec.ERR_ADDR_LO)
+        driver.read(spec.ERR_ADDR_HI)
+        expected = self.data["expect_error"]
+        if (driver.block.err_code, driver.block.err_index) != (int(expected["code"]), int(expected["index"])):
+            raise CaseError(f"model records {driver.block.err_code:#x} at {driver.block.err_index}, not {expected}")
+
+        # Resume: the rerun waits for its flags again and fails again once they are set
+        driver.comment("clear the error; the rerun waits for the consumed flags again")
+        driver.write(spec.IRQ_STATUS, spec.IRQ_ERROR)
+        driver.write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ERR_CLEAR)
+        if not driver.block.waiting:
+            raise CaseError("the rerun must wait on events")
+        driver.wait_status(spec.STATUS_EVENT_WAIT | spec.STATUS_BUSY, 0x13, budget)
+        driver.idle(300)
+        for addr in (spec.STATUS, spec.IRQ_STATUS, spec.CONS_IDX, spec.EVENT):
+            driver.read(addr)
+        driver.emit("expect_irq error 0")
+        driver.write(spec.EVENT_SET, release[1])
+        driver.wait_irq("error", budget)
+        for addr in (spec.STATUS, spec.IRQ_STATUS, spec.CONS_IDX, spec.ERR_CODE, spec.ERR_INDEX, spec.EVENT):
+            driver.read(addr)
+
+        # Discard the failing descriptor
+        driver.comment("discard the failing descriptor")
+        driver.write(spec.IRQ_STATUS, spec.IRQ_ERROR)
+        driver.write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ABORT)
+        driver.wait_irq("done", 20000)
+        for addr in (spec.STATUS, spec.IRQ_STATUS, spec.CONS_IDX, spec.ERR_CODE, spec.EVENT):
+            driver.read(addr)
+        self.closing(driver)
+
     def flow_error(self, driver, descs, queued):
         self.header(driver)
         self.program(driver)
