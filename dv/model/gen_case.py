@@ -1291,6 +1291,11 @@ class Generator:
         driver.read(spec.EVENT)
         self.closing(driver)
 
+    def status_at_abort_done(self, driver):
+        if self.data.get("status_at_abort_done"):
+            driver.comment("the engine is idle when ABORT_DONE is set")
+            driver.read(spec.STATUS)
+
     def flow_invalid_wait(self, driver, descs, queued):
         """An invalid descriptor behind an event wait: no error until software sets the last flag."""
         self.header(driver)
@@ -1346,8 +1351,10 @@ class Generator:
         driver.write(spec.IRQ_STATUS, spec.IRQ_ERROR)
         driver.write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ABORT)
         driver.wait_irq("done", 20000)
-        for addr in (spec.STATUS, spec.IRQ_STATUS, spec.CONS_IDX, spec.ERR_CODE, spec.EVENT):
+        for addr in (spec.IRQ_STATUS, spec.CONS_IDX, spec.ERR_CODE, spec.EVENT):
             driver.read(addr)
+        driver.wait_idle(20000)
+        driver.read(spec.STATUS)
         self.closing(driver)
 
     def flow_error(self, driver, descs, queued):
@@ -1378,6 +1385,7 @@ class Generator:
             driver.comment("discard the failing descriptor")
             driver.write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ABORT)
             driver.wait_irq("done", 20000)
+            self.status_at_abort_done(driver)
             driver.read(spec.IRQ_STATUS)
             driver.read(spec.CONS_IDX)
             driver.read(spec.ERR_CODE)
@@ -1476,6 +1484,7 @@ class Generator:
             driver.block.sync()
         else:
             driver.wait_irq("done", self.case.budget(descs[:queued]))
+        self.status_at_abort_done(driver)
         driver.read(spec.IRQ_STATUS)
         driver.read(spec.CONS_IDX)
         driver.write(spec.IRQ_STATUS, spec.IRQ_ABORT_DONE | spec.IRQ_DONE)
