@@ -9,8 +9,23 @@ in ``dv/tests/known_failing.list`` so that it does not fail ``make test``.
 Features not built
 ------------------
 
-Every feature of the requirements is built. No test fails, so
-``dv/tests/known_failing.list`` is empty.
+Every feature of the requirements is built.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Reason
+   * - ``invalid_10_src_spad_past_end``
+     - a layer whose scratchpad source tensor ends at word 65,536 runs instead of failing check 10 (REGION_FIT). No error interrupt rises, CONS_IDX passes the layer, its loads read scratchpad words from word 0 on (the ownership monitor reports a DMA read of word 1 outside the DMA's slots), and it writes its output to memory.
+   * - ``invalid_10_dst_spad_past_end``
+     - a layer whose scratchpad destination tensor ends at word 65,536 runs and completes (IRQ_STATUS.DONE, CONS_IDX 2) instead of failing check 10.
+   * - ``abort_done_status_halt``, ``abort_done_status_mid_layer``
+     - STATUS.BUSY reads 1 in the first cycle after the done interrupt of an abort, from an error halt and in mid-layer, although the engine is idle once ABORT_DONE is set. Two cycles later it reads 0. The other abort cases wait for BUSY low before they read STATUS, so they do not see this.
 
 Weaknesses
 ----------
@@ -316,6 +331,8 @@ Verification limits
      - the testbench has no memory dump, so the RTL figure of ``make accuracy`` reads the output bytes of top-level runs that passed the bit-exact check against the model. A run that fails gives no figure and fails the target.
    * - Weight-set monitor outside its cases
      - the weight-set monitor fails a case only when the case gives each layer's weight sets (``wset_layers``), as ``fp16_f4_late_wset``, ``fp16_f4_late_wset_keep`` and ``measure_fp16_56x56_f4`` do. Every other top-level case only prints its record, so a broken pairing of requests, full sets and swaps there is printed but fails nothing. The monitor was run with ``wset_layers`` on 16 further cases of every mode, outside the suite, and every layer's count of full sets matched the model's passes. With a deliberate test bug in a copy of the RTL before the KEEP bit, whose full-set flag rose 8 cycles late, the monitor's longest swap to full set rose from 32 to 40 cycles on ``fp16_f4`` and its longest fill time from the later of swap and request from 60 to 68 cycles on ``fp16_f4_late_wset_keep``.
+   * - Aborts against halts at the unit level
+     - ``cmd_abort_meet`` holds the datapath's busy input high after a halt, so that an abort from the halt stays open while STATUS is read. The top level never shows a busy datapath in a halt. The same cases run back to back without it, and there STATUS.HALTED is checked only when the abort output shows the abort still running. An ABORT written in the cycle of the halt, and CTRL.ENABLE cleared while a fetch request waits for its handshake, are not tested.
    * - Cases the script cannot target
      - the same-cycle APB and hardware updates, abort in the completion cycle and PROD_IDX written during an abort are checked in the command processor's unit bench only; no top-level script can time them.
    * - Load tasks at the top level
