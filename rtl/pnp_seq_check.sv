@@ -95,6 +95,7 @@ module pnp_seq_check
   logic [17:0] out_rows_r;
   logic [5:0] pair_words_r;
   logic [17:0] dst_w_r;
+  logic [17:0] dst_words;
   logic [17:0] dst_h_r;
   logic [14:0] fail_r;
 
@@ -480,11 +481,12 @@ module pnp_seq_check
   assign out_off_c = EXT_W'(prod_r[P_OUT_PLANES]) + EXT_W'(prod_r[P_OUT_ROWS]) +
       EXT_W'(out_wpr_r) - EXT_W'(1);
 
-  // Last bytes of the resident tensors
+  // Last bytes of the resident tensors; the store writes whole words
+  assign dst_words = desc_r.fp16 ? dst_w_r : (dst_w_r + 18'd1) >> 1;
   assign src_last_c = EXT_W'(desc_r.in_addr[19:0]) + EXT_W'(prod_r[P_SRC_PLANES]) +
       EXT_W'(prod_r[P_SRC_ROWS]) + (EXT_W'(desc_r.in_w) << (desc_r.fp16 ? 4 : 3)) - EXT_W'(1);
   assign dst_last_c = EXT_W'(desc_r.out_addr[19:0]) + EXT_W'(prod_r[P_DST_PLANES]) +
-      EXT_W'(prod_r[P_DST_ROWS]) + (EXT_W'(dst_w_r) << (desc_r.fp16 ? 4 : 3)) - EXT_W'(1);
+      EXT_W'(prod_r[P_DST_ROWS]) + (EXT_W'(dst_words) << 4) - EXT_W'(1);
 
   function automatic span_t make_span(input logic used, input spad_addr_t base,
                                       input logic [EXT_W-1:0] off);
@@ -547,7 +549,9 @@ module pnp_seq_check
     fit_fail = runs_past(desc_r.in_base[0], in_off) || runs_past(desc_r.in_base[1], in_off) ||
         runs_past(desc_r.out_base[0], out_off) || runs_past(desc_r.out_base[1], out_off) ||
         (desc_r.post.res_en &&
-         (runs_past(desc_r.res_base[0], res_off) || runs_past(desc_r.res_base[1], res_off)));
+         (runs_past(desc_r.res_base[0], res_off) || runs_past(desc_r.res_base[1], res_off))) ||
+        (desc_r.src_spad && (src_last >= EXT_W'(SPAD_TOP * 16))) ||
+        (desc_r.dst_spad && (dst_last >= EXT_W'(SPAD_TOP * 16)));
     overlap_fail = 1'b0;
     for (int a = 0; a < 6; a++) begin
       for (int b = a + 1; b < SPANS; b++) begin
