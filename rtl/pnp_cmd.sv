@@ -661,8 +661,10 @@ module pnp_cmd
 
   // Status and counters
 
-  assign busy_nxt = aborting_r || (buf_state_r != BUF_EMPTY) || !flag_empty || !units_idle
-      || fetch_go;
+  // Drop BUSY with the end of an abort or the halt, which also clear the flag queue, so it
+  // reads clear once ABORT_DONE or ERROR is set
+  assign busy_nxt = !(abort_end || halt_now) && (aborting_r || (buf_state_r != BUF_EMPTY)
+      || !flag_empty || !units_idle || fetch_go);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
