@@ -572,6 +572,9 @@ module pnp_seq_tiler
   // Depthwise layers never take the streaming states
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_busy && cfg_r.stream |-> cfg_r.mode != MODE_DW);
+
+  // KEEP reaches the tiler only with the streaming order
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy && cfg_r.keep |-> cfg_r.stream);
 `endif
 
 endmodule
