@@ -14,18 +14,7 @@ Every feature of the requirements is built.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Case
-     - Reason
-   * - ``invalid_10_src_spad_past_end``
-     - a layer whose scratchpad source tensor ends at word 65,536 runs instead of failing check 10 (REGION_FIT). No error interrupt rises, CONS_IDX passes the layer, its loads read scratchpad words from word 0 on (the ownership monitor reports a DMA read of word 1 outside the DMA's slots), and it writes its output to memory.
-   * - ``invalid_10_dst_spad_past_end``
-     - a layer whose scratchpad destination tensor ends at word 65,536 runs and completes (IRQ_STATUS.DONE, CONS_IDX 2) instead of failing check 10.
-   * - ``abort_done_status_halt``, ``abort_done_status_mid_layer``
-     - STATUS.BUSY reads 1 in the first cycle after the done interrupt of an abort, from an error halt and in mid-layer, although the engine is idle once ABORT_DONE is set. Two cycles later it reads 0. The other abort cases wait for BUSY low before they read STATUS, so they do not see this.
+No test fails, so ``dv/tests/known_failing.list`` is empty.
 
 Weaknesses
 ----------
@@ -47,7 +36,7 @@ Weaknesses
    * - DMA short rows
      - a box of 7-pixel INT8 rows (a 7x7 image of 256 channel blocks with one pad pixel at each side) is read in 209 shared bursts but reaches only 42.5% of the read bandwidth at 150-cycle latency and 42.0% at 200 (``make dma-bw``). The realigner is the limit: each row of 10 pixels writes 5 scratchpad words in 3 chunks, one chunk a cycle, pad rows included. Write bandwidth is not measured.
    * - Descriptors in flight
-     - the command processor keeps at most 8 handed-over descriptors that have not completed; the next hand-over waits.
+     - the command processor keeps at most 8 handed-over descriptors that have not completed, but the sequencer takes at most 4 started layers and holds one more, so at most 5 descriptors are in flight and the next hand-over waits.
    * - No load lookahead across layers
      - a layer's first band loads only after the previous layer has issued all its tasks, so back-to-back layers leave the array idle at the boundary. No measured case covers this.
    * - Narrow deep INT8 layer
@@ -59,7 +48,7 @@ Weaknesses
    * - First F(4x4) tile of a pass
      - it reads 36 scratchpad words, which fit the four cycles of an FP16 step only at a row pitch of 4 modulo 16 with every request granted. Other pitches, or grants lost to the DMA, stall the array. FP16 stride-2 direct windows put 16 words on 8 banks and need two of the step's four cycles.
    * - Late weight requests in FP16
-     - an FP16 F(4x4) set is full 32 cycles after the swap when its request was taken before the swap, and 60 cycles after a request that arrives at or after the swap. A full set then takes 21 more cycles to reach the array as a swap, so a set that is full later than 43 cycles after the swap before it stalls a 64-cycle pass, and by that count a request taken at the swap costs 17 idle cycles. The interface specification therefore states that a 16-tile pass is long enough to load the next weight set only when its request is taken at least 17 cycles before the swap. The top-level testbench's weight-set monitor measured this in two cases of ``make test``, each an FP16 F(4x4) layer of 64x16x32 to 16 channels with 16-tile passes, the streaming order with chunks of one input block, and reads of 200-cycle latency with ready low on 20% of cycles. In ``fp16_f4_late_wset`` the first set of each later chunk was requested 120 to 441 cycles after the swap before it, because its weights and input rows were still loading. The longest time from a swap to the next full set was 501 cycles, and the array was idle in 8,399 of 14,543 cycles (42.25% busy), in 7,748 of them before the next set was full and in 21 after each late set was full. ``fp16_f4_late_wset_keep`` places its IN regions for a kept input, but the model does not set KEEP yet, so on the current RTL it runs the chunk path and gives the same figures. On the RTL before the KEEP bit, which kept the input whenever its regions fit, it loaded only weights per chunk, and the first request of every other chunk came between 103 cycles before and 4 cycles after the swap before it. Where it came within 17 cycles of the swap, the set was full 43 to 64 cycles after the swap, and the array then idled 0 to 19 cycles (15 after a request one cycle before the swap). Both outputs are bit-exact against the model. On ``measure_fp16_56x56_f4`` (``make perf``) every request was taken before its swap and no set took longer than 32 cycles.
+     - an FP16 F(4x4) set is full 32 cycles after the swap when its request was taken before the swap, and 60 cycles after a request that arrives at or after the swap. A full set then takes 21 more cycles to reach the array as a swap, so a set that is full later than 43 cycles after the swap before it stalls a 64-cycle pass, and by that count a request taken at the swap costs 17 idle cycles. The interface specification therefore states that a 16-tile pass is long enough to load the next weight set only when its weights are in the weight buffer at least 17 cycles before the swap, which by the count above means a request taken at least 17 cycles before the swap. The top-level testbench's weight-set monitor measured this in two cases of ``make test``, each an FP16 F(4x4) layer of 64x16x32 to 16 channels with 16-tile passes, the streaming order with chunks of one input block, and reads of 200-cycle latency with ready low on 20% of cycles. In ``fp16_f4_late_wset`` the first set of each later chunk was requested 120 to 441 cycles after the swap before it, because its weights and input rows were still loading. The longest time from a swap to the next full set was 501 cycles, and the array was idle in 8,399 of 14,543 cycles (42.25% busy), in 7,748 of them before the next set was full and in 21 after each late set was full. ``fp16_f4_late_wset_keep`` places its IN regions for a kept input, but the model does not set KEEP yet, so on the current RTL it runs the chunk path and gives the same figures. On the RTL before the KEEP bit, which kept the input whenever its regions fit, it loaded only weights per chunk, and the first request of every other chunk came between 103 cycles before and 4 cycles after the swap before it. Where it came within 17 cycles of the swap, the set was full 43 to 64 cycles after the swap, and the array then idled 0 to 19 cycles (15 after a request one cycle before the swap). Both outputs are bit-exact against the model. On ``measure_fp16_56x56_f4`` (``make perf``) every request was taken before its swap and no set took longer than 32 cycles.
    * - Format change spacing at the top level
      - the accumulator needs an INT8 step to arrive at least 7 cycles after the last FP16 step. The accumulator's bench checks that spacing (``acc_fp_mixed_tight``). At the top level the closest format changes are those of the ``*_tight`` cases, with 17 to 22 idle array cycles between the layers, because the sequencer's flush empties the array first. No top-level case reaches the 7-cycle spacing itself.
    * - Post-processing values at layer boundaries
