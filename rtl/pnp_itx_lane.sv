@@ -18,6 +18,11 @@ module pnp_itx_lane
   localparam int unsigned MAG_W = FIX_V_W - 1;
   localparam int unsigned LZ_W = $clog2(MAG_W + 1);
   localparam int unsigned SIG_W = 24;
+  localparam int unsigned COL_LOW_W = 23;
+  localparam int unsigned COL_HIGH_W = FIX_T_W - COL_LOW_W;
+  localparam int unsigned ROW_LOW_W = 24;
+  localparam int unsigned ROW_HIGH_W = FIX_V_W - ROW_LOW_W;
+  localparam int unsigned ADDENDS = 5;
   localparam logic [31:0] FP32_QNAN = 32'h7fc0_0000;
   localparam logic [31:0] FP32_PINF = 32'h7f80_0000;
   localparam logic [31:0] FP32_NINF = 32'hff80_0000;
@@ -55,20 +60,74 @@ module pnp_itx_lane
     return (weight > 0) ? a : terms_neg(a);
   endfunction
 
-  // Sum six values by one row of B^T, with their special terms. Zero weights leave
-  // their value out, so a NaN there does not spread.
-  function automatic fix_v_t row_sum(input fix_v_t [N4-1:0] values, input terms_t [N4-1:0] terms,
-                                     input int weights[N4], output terms_t sum_terms);
-    fix_v_t sum;
-    sum = '0;
+  // Reduce six values weighted by one row of B^T to a sum and a carry word, with
+  // their special terms. Zero weights leave their value out, so a NaN there does not
+  // spread. A weight of -5 takes two addends, no row has more than four, and the
+  // last addend carries the ones of the negated addends.
+  function automatic void weighted_csa(input fix_v_t [N4-1:0] values, input terms_t [N4-1:0] terms,
+                                       input int weights[N4], output fix_v_t sum,
+                                       output fix_v_t carry, output terms_t sum_terms);
+    fix_v_t addends[ADDENDS];
+    fix_v_t correction;
+    fix_v_t next_sum;
+    int count;
+    for (int n = 0; n < ADDENDS; n++) begin
+      addends[n] = '0;
+    end
+    correction = '0;
+    count = 0;
     sum_terms = TERMS_NONE;
     for (int k = 0; k < N4; k++) begin
       if (weights[k] != 0) begin
-        sum = sum + fix_v_t'(weights[k]) * values[k];
         sum_terms = terms_add(sum_terms, terms_weighted(terms[k], weights[k]));
       end
+      case (weights[k])
+        1: begin
+          addends[count] = values[k];
+          count++;
+        end
+        2: begin
+          addends[count] = values[k] << 1;
+          count++;
+        end
+        4: begin
+          addends[count] = values[k] << 2;
+          count++;
+        end
+        -1: begin
+          addends[count] = ~values[k];
+          correction = correction + fix_v_t'(1);
+          count++;
+        end
+        -2: begin
+          addends[count] = ~(values[k] << 1);
+          correction = correction + fix_v_t'(1);
+          count++;
+        end
+        -4: begin
+          addends[count] = ~(values[k] << 2);
+          correction = correction + fix_v_t'(1);
+          count++;
+        end
+        -5: begin
+          addends[count] = ~(values[k] << 2);
+          addends[count+1] = ~values[k];
+          correction = correction + fix_v_t'(2);
+          count += 2;
+        end
+        default: ;
+      endcase
     end
-    return sum;
+    addends[ADDENDS-1] = correction;
+
+    // Add one word at a time in carry-save form
+    sum = '0;
+    carry = '0;
+    for (int n = 0; n < ADDENDS; n++) begin
+      next_sum = sum ^ carry ^ addends[n];
+      carry = ((sum & carry) | (sum & addends[n]) | (carry & addends[n])) << 1;
+      sum = next_sum;
+    end
   endfunction
 
   // Decode stage
@@ -83,10 +142,17 @@ module pnp_itx_lane
   terms_t [N4-1:0][N4-1:0] col4_in_terms;
   fix_v_t [N2-1:0][N4-1:0] col2_in;
   terms_t [N2-1:0][N4-1:0] col2_in_terms;
-  fix_t_t [N4-1:0][N4-1:0] col4;
+  fix_v_t [N4-1:0][N4-1:0] col4_sum;
+  fix_v_t [N4-1:0][N4-1:0] col4_carry;
   terms_t [N4-1:0][N4-1:0] col4_terms;
-  fix_t_t [N2-1:0][N2-1:0] col2;
+  fix_v_t [N2-1:0][N2-1:0] col2_sum;
+  fix_v_t [N2-1:0][N2-1:0] col2_carry;
   terms_t [N2-1:0][N2-1:0] col2_terms;
+  fix_t_t [SEL_ROWS-1:0][N4-1:0] pick_sum;
+  fix_t_t [SEL_ROWS-1:0][N4-1:0] pick_carry;
+  logic [SEL_ROWS-1:0][N4-1:0][COL_LOW_W:0] low_sum;
+  (* keep = "true" *) logic [SEL_ROWS-1:0][N4-1:0][COL_HIGH_W-1:0] high_sum;
+  (* keep = "true" *) logic [SEL_ROWS-1:0][N4-1:0][COL_HIGH_W-1:0] high_sum_inc;
   fix_t_t [SEL_ROWS-1:0][N4-1:0] t_nxt;
   terms_t [SEL_ROWS-1:0][N4-1:0] tt_nxt;
   fix_t_t [SEL_ROWS-1:0][N4-1:0] t_r;
@@ -97,10 +163,17 @@ module pnp_itx_lane
 
   // Row stage
   fix_v_t [SEL_ROWS-1:0][N4-1:0] row_in;
-  fix_v_t [SEL_ROWS-1:0][N4-1:0] row4;
+  fix_v_t [SEL_ROWS-1:0][N4-1:0] row4_sum;
+  fix_v_t [SEL_ROWS-1:0][N4-1:0] row4_carry;
   terms_t [SEL_ROWS-1:0][N4-1:0] row4_terms;
-  fix_v_t [SEL_ROWS-1:0][N2-1:0] row2;
+  fix_v_t [SEL_ROWS-1:0][N2-1:0] row2_sum;
+  fix_v_t [SEL_ROWS-1:0][N2-1:0] row2_carry;
   terms_t [SEL_ROWS-1:0][N2-1:0] row2_terms;
+  fix_v_t [GROUPS-1:0] place_sum;
+  fix_v_t [GROUPS-1:0] place_carry;
+  logic [GROUPS-1:0][ROW_LOW_W:0] v_low;
+  (* keep = "true" *) logic [GROUPS-1:0][ROW_HIGH_W-1:0] v_high;
+  (* keep = "true" *) logic [GROUPS-1:0][ROW_HIGH_W-1:0] v_high_inc;
   fix_v_t [GROUPS-1:0] v_nxt;
   terms_t [GROUPS-1:0] vt_nxt;
   fix_v_t [GROUPS-1:0] v_r;
@@ -143,17 +216,19 @@ module pnp_itx_lane
     end
   end
 
-  // Sum the columns of B^T d in both tile sizes. The sums fit the column width, so
-  // the upper bits of the wider sum are dropped.
+  // Reduce the columns of B^T d in both tile sizes to carry-save form. The sums fit
+  // the column width, so the upper bits are dropped.
   always_comb begin
     for (int i = 0; i < N4; i++) begin
       for (int c = 0; c < N4; c++) begin
-        col4[i][c] = fix_t_t'(row_sum(col4_in[c], col4_in_terms[c], BT4[i], col4_terms[i][c]));
+        weighted_csa(col4_in[c], col4_in_terms[c], BT4[i], col4_sum[i][c], col4_carry[i][c],
+                     col4_terms[i][c]);
       end
     end
     for (int i = 0; i < N2; i++) begin
       for (int c = 0; c < N2; c++) begin
-        col2[i][c] = fix_t_t'(row_sum(col2_in[c], col2_in_terms[c], BT2[i], col2_terms[i][c]));
+        weighted_csa(col2_in[c], col2_in_terms[c], BT2[i], col2_sum[i][c], col2_carry[i][c],
+                     col2_terms[i][c]);
       end
     end
   end
@@ -163,25 +238,51 @@ module pnp_itx_lane
     for (int s = 0; s < SEL_ROWS; s++) begin
       for (int c = 0; c < N4; c++) begin
         if (s1_wino4_r) begin
-          t_nxt[s][c]  = col4[ROUND_ROWS[0][s]][c];
+          pick_sum[s][c] = fix_t_t'(col4_sum[ROUND_ROWS[0][s]][c]);
+          pick_carry[s][c] = fix_t_t'(col4_carry[ROUND_ROWS[0][s]][c]);
           tt_nxt[s][c] = col4_terms[ROUND_ROWS[0][s]][c];
           if (s1_round_r == 2'd1) begin
-            t_nxt[s][c]  = col4[ROUND_ROWS[1][s]][c];
+            pick_sum[s][c] = fix_t_t'(col4_sum[ROUND_ROWS[1][s]][c]);
+            pick_carry[s][c] = fix_t_t'(col4_carry[ROUND_ROWS[1][s]][c]);
             tt_nxt[s][c] = col4_terms[ROUND_ROWS[1][s]][c];
           end else if (s1_round_r == 2'd2) begin
-            t_nxt[s][c]  = col4[ROUND_ROWS[2][s]][c];
+            pick_sum[s][c] = fix_t_t'(col4_sum[ROUND_ROWS[2][s]][c]);
+            pick_carry[s][c] = fix_t_t'(col4_carry[ROUND_ROWS[2][s]][c]);
             tt_nxt[s][c] = col4_terms[ROUND_ROWS[2][s]][c];
           end
         end else if (c >= N2) begin
-          t_nxt[s][c]  = '0;
+          pick_sum[s][c] = '0;
+          pick_carry[s][c] = '0;
           tt_nxt[s][c] = TERMS_NONE;
         end else if (s1_wino2_r) begin
-          t_nxt[s][c]  = col2[s][c];
+          pick_sum[s][c] = fix_t_t'(col2_sum[s][c]);
+          pick_carry[s][c] = fix_t_t'(col2_carry[s][c]);
           tt_nxt[s][c] = col2_terms[s][c];
         end else begin
-          t_nxt[s][c]  = fix_t_t'(x_r[0][s*N2+c]);
+          pick_sum[s][c] = fix_t_t'(x_r[0][s*N2+c]);
+          pick_carry[s][c] = '0;
           tt_nxt[s][c] = xt_r[0][s*N2+c];
         end
+      end
+    end
+  end
+
+  // Resolve each selected column by carry select. Both upper halves are held under
+  // keep, or synthesis merges them into one adder that takes the low carry in, and
+  // builds it as a ripple chain across the full width when its estimate has time to spare.
+  always_comb begin
+    for (int s = 0; s < SEL_ROWS; s++) begin
+      for (int c = 0; c < N4; c++) begin
+        low_sum[s][c] = {1'b0, pick_sum[s][c][COL_LOW_W-1:0]} +
+            {1'b0, pick_carry[s][c][COL_LOW_W-1:0]};
+        high_sum[s][c] = pick_sum[s][c][FIX_T_W-1:COL_LOW_W] +
+            pick_carry[s][c][FIX_T_W-1:COL_LOW_W];
+        high_sum_inc[s][c] = pick_sum[s][c][FIX_T_W-1:COL_LOW_W] +
+            pick_carry[s][c][FIX_T_W-1:COL_LOW_W] + COL_HIGH_W'(1);
+        t_nxt[s][c] = {
+          low_sum[s][c][COL_LOW_W] ? high_sum_inc[s][c] : high_sum[s][c],
+          low_sum[s][c][COL_LOW_W-1:0]
+        };
       end
     end
   end
@@ -194,17 +295,19 @@ module pnp_itx_lane
     s2_round_r <= s1_round_r;
   end
 
-  // Sum the rows of (B^T d) B
+  // Reduce the rows of (B^T d) B to carry-save form
   always_comb begin
     for (int s = 0; s < SEL_ROWS; s++) begin
       for (int l = 0; l < N4; l++) begin
         row_in[s][l] = fix_v_t'(t_r[s][l]);
       end
       for (int j = 0; j < N4; j++) begin
-        row4[s][j] = row_sum(row_in[s], tt_r[s], BT4[j], row4_terms[s][j]);
+        weighted_csa(row_in[s], tt_r[s], BT4[j], row4_sum[s][j], row4_carry[s][j],
+                     row4_terms[s][j]);
       end
       for (int j = 0; j < N2; j++) begin
-        row2[s][j] = row_sum(row_in[s], tt_r[s], BT2[j], row2_terms[s][j]);
+        weighted_csa(row_in[s], tt_r[s], BT2[j], row2_sum[s][j], row2_carry[s][j],
+                     row2_terms[s][j]);
       end
     end
   end
@@ -214,21 +317,38 @@ module pnp_itx_lane
   always_comb begin
     for (int p = 0; p < GROUPS; p++) begin
       if (s2_wino4_r) begin
-        v_nxt[p]  = '0;
+        place_sum[p] = '0;
+        place_carry[p] = '0;
         vt_nxt[p] = '{nan: 1'b0, pinf: 1'b0, ninf: 1'b0, zneg: 1'b0, zpos: 1'b1};
         for (int round = 0; round < 3; round++) begin
           if (s2_round_r == 2'(round) && p + GROUPS * round < N4 * N4) begin
-            v_nxt[p]  = row4[(p+GROUPS*round)/N4-ROUND_ROWS[round][0]][(p+GROUPS*round)%N4];
+            place_sum[p] = row4_sum[(p+GROUPS*round)/N4-ROUND_ROWS[round][0]][(p+GROUPS*round)%N4];
+            place_carry[p] =
+                row4_carry[(p+GROUPS*round)/N4-ROUND_ROWS[round][0]][(p+GROUPS*round)%N4];
             vt_nxt[p] = row4_terms[(p+GROUPS*round)/N4-ROUND_ROWS[round][0]][(p+GROUPS*round)%N4];
           end
         end
       end else if (s2_wino2_r) begin
-        v_nxt[p]  = row2[p/N2][p%N2];
+        place_sum[p] = row2_sum[p/N2][p%N2];
+        place_carry[p] = row2_carry[p/N2][p%N2];
         vt_nxt[p] = row2_terms[p/N2][p%N2];
       end else begin
-        v_nxt[p]  = fix_v_t'(t_r[p/N2][p%N2]);
+        place_sum[p] = fix_v_t'(t_r[p/N2][p%N2]);
+        place_carry[p] = '0;
         vt_nxt[p] = tt_r[p/N2][p%N2];
       end
+    end
+  end
+
+  // Resolve each group by carry select, with both upper halves under keep as in the
+  // column stage
+  always_comb begin
+    for (int p = 0; p < GROUPS; p++) begin
+      v_low[p] = {1'b0, place_sum[p][ROW_LOW_W-1:0]} + {1'b0, place_carry[p][ROW_LOW_W-1:0]};
+      v_high[p] = place_sum[p][FIX_V_W-1:ROW_LOW_W] + place_carry[p][FIX_V_W-1:ROW_LOW_W];
+      v_high_inc[p] = place_sum[p][FIX_V_W-1:ROW_LOW_W] + place_carry[p][FIX_V_W-1:ROW_LOW_W] +
+          ROW_HIGH_W'(1);
+      v_nxt[p] = {v_low[p][ROW_LOW_W] ? v_high_inc[p] : v_high[p], v_low[p][ROW_LOW_W-1:0]};
     end
   end
 
