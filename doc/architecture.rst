@@ -185,7 +185,8 @@ element of G g G^T exactly from its nonzero terms and rounds it once to FP32.
 In the array each group works as 2 output channels by 8 lanes. Four 12x12
 cells in unsigned mode form one 24x24 significand multiplier, and the eight
 products of a channel go through one fused sum with three guard bits and a
-jammed sticky bit, rounded once to FP32. The array collects the eight
+jammed sticky bit, rounded once to FP32 in the shared normalize-and-round
+stage. The array collects the eight
 channels of a step and hands the accumulator one row, as in INT8.
 
 The accumulator adds FP32 dot products with one rounding per update. In
@@ -207,7 +208,9 @@ zero-point term (the bias minus ZP_IN times the weight sum), which it sets up
 while the job before still drains. A beat waits in the beat queue until its
 context is ready and its residual words have been read from the RES region.
 The residual scale and the leaky slope are the same for every beat of a
-layer.
+layer. Each FP16 lane therefore unpacks them, with the scale, into registers
+of its own a cycle ahead of their multipliers, whose first stage only picks
+multiples of the prepared operand.
 
 Both formats run through lanes of the same depth (19 cycles), so words reach
 the output queue in beat order. In the FP16 lanes and the FP16 pooling every
