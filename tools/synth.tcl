@@ -36,8 +36,10 @@ flow_source $platform/setRC.tcl
 # leaves a path a little late where the last picoseconds cost much area, and its
 # timing of the whole design across the unit borders counts long wires in full:
 # that timing came out up to 150 ps harsher than the units' own estimates. The
-# margin is taken in synthesis only, and every slack is still reported against
-# the full period of the constraints.
+# margin is taken in synthesis only. The estimate states for each module the
+# time that the aim leaves unused (6% of the period when built flat, less for a
+# unit built apart), and each module's slacks are read with its own share given
+# back, so every slack counts against the full period of the constraints.
 set aim 0.94
 set_layout_estimate -figures [list aim $aim]
 
@@ -73,17 +75,9 @@ set_reset_inputs i_rst_n
 
 # Constrain, build and report
 read_sdc $sdc
+set endpoint_count 200
+set endpoint_lines 10
 
-# The estimate's paths are needed at the aimed share of the period. Give that
-# share of the shortest clock back, so every slack counts against the full period.
-set period ""
-foreach clock [get_clocks *] {
-  set clock_period [get_property $clock period]
-  if {$period eq "" || $clock_period < $period} {
-    set period $clock_period
-  }
-}
-set aim_share [expr {(1.0 - $aim) * $period}]
 if {$kept_modules eq ""} {
   synthesize -stages $out_dir/stages
 } else {
@@ -96,22 +90,43 @@ if {$kept_modules ne ""} {
 }
 report_memories > $out_dir/memories.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
-report_checks -path_count 20 -format end > $out_dir/endpoints.txt
+report_checks -path_count $endpoint_count -slack_max 0 -format end > $out_dir/endpoints.txt
 report_checks -path_count 5 > $out_dir/paths.txt
 write_netlist $out_dir/$top.v
 
-# Take the worst slack of the layout estimate, which buffers wide nets as layout will
+# Take each module's unused share and the worst slack of its paths in the layout
+# estimate, which buffers wide nets as layout will
+set module_share [dict create]
+set module_slack [dict create]
 set handle [open $out_dir/estimate.txt r]
-set estimate_slack ""
+set module ""
 foreach line [split [read $handle] "\n"] {
+  if {[regexp {^Module (\S+): } $line -> module]} {
+    if {![regexp {of which the aim leaves ([0-9.]+) unused$} $line -> share]} {
+      puts "synthesis: no unused share of the period for $module in $out_dir/estimate.txt"
+      exit 1
+    }
+    dict set module_share $module $share
+    continue
+  }
   if {[regexp {^Path from .* slack (-?[0-9.]+)$} $line -> slack]} {
-    set slack [format %.3f [expr {$slack + $aim_share}]]
-    if {$estimate_slack eq "" || $slack < $estimate_slack} {
-      set estimate_slack $slack
+    if {![dict exists $module_share $module]} {
+      puts "synthesis: a path of $out_dir/estimate.txt comes before its module's share"
+      exit 1
+    }
+    set slack [format %.3f [expr {$slack + [dict get $module_share $module]}]]
+    if {![dict exists $module_slack $module] || $slack < [dict get $module_slack $module]} {
+      dict set module_slack $module $slack
     }
   }
 }
 close $handle
+set estimate_slack ""
+dict for {module slack} $module_slack {
+  if {$estimate_slack eq "" || $slack < $estimate_slack} {
+    set estimate_slack $slack
+  }
+}
 set ideal_slack [format %.1f [worst_slack -max]]
 
 # Pick cells and area out of the results
@@ -121,18 +136,43 @@ close $handle
 regexp -line {^cells ([0-9]+)$} $results -> cells
 regexp -line {^area ([0-9.]+)$} $results -> area
 
+# Read the endpoints below zero by ideal clocks, the worst first
+set endpoints {}
+set handle [open $out_dir/endpoints.txt r]
+foreach line [split [read $handle] "\n"] {
+  if {[regexp {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)$} $line -> end slack start]} {
+    lappend endpoints [list $end [format %.1f $slack] $start]
+  } elseif {[string match "Endpoint *" $line]} {
+    puts "synthesis: unread line in $out_dir/endpoints.txt: $line"
+    exit 1
+  }
+}
+close $handle
+set endpoint_total [llength $endpoints]
+if {$endpoint_total >= $endpoint_count} {
+  set endpoint_total "${endpoint_count}+"
+}
+
 # Write the summary and fail on a missing or negative slack
 set summary "$top cells $cells area $area slack $estimate_slack unbuffered_slack $ideal_slack"
 set handle [open $out_dir/summary.txt w]
 puts $handle $summary
 puts "synthesis: $summary"
+set line "unbuffered_endpoints_below_zero $endpoint_total"
+puts $handle $line
+puts "synthesis: $line"
+foreach endpoint [lrange $endpoints 0 [expr {$endpoint_lines - 1}]] {
+  lassign $endpoint end slack start
+  set line "unbuffered_endpoint $end slack $slack from $start"
+  puts $handle $line
+  puts "synthesis: $line"
+}
 
 # Give each kept module its cells, its area with macros, and the worst slack of
 # the estimate's paths that run through it
 if {$kept_modules ne ""} {
   set module_cells [dict create]
   set module_area [dict create]
-  set module_slack [dict create]
   set handle_cells [open $out_dir/cells.txt r]
   set module ""
   foreach line [split [read $handle_cells] "\n"] {
@@ -146,18 +186,11 @@ if {$kept_modules ne ""} {
     }
   }
   close $handle_cells
-  set handle_estimate [open $out_dir/estimate.txt r]
-  set module ""
-  foreach line [split [read $handle_estimate] "\n"] {
-    regexp {^Module (\S+): period} $line -> module
-    if {[regexp {^Path from .* slack (-?[0-9.]+)$} $line -> slack]} {
-      set slack [format %.3f [expr {$slack + $aim_share}]]
-      if {![dict exists $module_slack $module] || $slack < [dict get $module_slack $module]} {
-        dict set module_slack $module $slack
-      }
-    }
+  if {[dict exists $module_slack $top]} {
+    set line "top $top slack [dict get $module_slack $top] unused [dict get $module_share $top]"
+    puts $handle $line
+    puts "synthesis: $line"
   }
-  close $handle_estimate
   foreach module $kept_modules {
     foreach {name table} [list cells $module_cells area $module_area] {
       if {![dict exists $table $module]} {
@@ -170,8 +203,12 @@ if {$kept_modules ne ""} {
     if {[dict exists $module_slack $module]} {
       set slack [dict get $module_slack $module]
     }
+    set share none
+    if {[dict exists $module_share $module]} {
+      set share [dict get $module_share $module]
+    }
     set line "unit $module cells [dict get $module_cells $module] area\
-      [dict get $module_area $module] slack $slack"
+      [dict get $module_area $module] slack $slack unused $share"
     puts $handle $line
     puts "synthesis: $line"
   }
