@@ -28,8 +28,8 @@ echo "whole_slack $whole" >> "$out/summary.txt"
 echo "synthesis: whole-design slack $whole ps"
 
 # Name the ends of the path behind that slack (FLOW-046)
-path=$(grep -o 'FLOW-046\] the latest path runs from [^ ]* to [^ ,]*' "$out/synth.log" | tail -n 1)
-if [[ $path =~ runs\ from\ ([^ ]+)\ to\ ([^ ,]+) ]]; then
+path=$(grep -o 'FLOW-046\] the latest path runs from [^ ]* to [^ ,;]*' "$out/synth.log" | tail -n 1)
+if [[ $path =~ runs\ from\ ([^ ]+)\ to\ ([^ ,;]+) ]]; then
   echo "whole_path ${BASH_REMATCH[1]} to ${BASH_REMATCH[2]}" >> "$out/summary.txt"
   echo "synthesis: whole-design worst path from ${BASH_REMATCH[1]} to ${BASH_REMATCH[2]}"
 elif [ -n "$kept" ]; then

@@ -75,8 +75,6 @@ set_reset_inputs i_rst_n
 
 # Constrain, build and report
 read_sdc $sdc
-set endpoint_count 200
-set endpoint_lines 10
 
 if {$kept_modules eq ""} {
   synthesize -stages $out_dir/stages
@@ -90,7 +88,7 @@ if {$kept_modules ne ""} {
 }
 report_memories > $out_dir/memories.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
-report_checks -path_count $endpoint_count -slack_max 0 -format end > $out_dir/endpoints.txt
+report_checks -path_count 20 -format end > $out_dir/endpoints.txt
 report_checks -path_count 5 > $out_dir/paths.txt
 write_netlist $out_dir/$top.v
 
@@ -136,37 +134,11 @@ close $handle
 regexp -line {^cells ([0-9]+)$} $results -> cells
 regexp -line {^area ([0-9.]+)$} $results -> area
 
-# Read the endpoints below zero by ideal clocks, the worst first
-set endpoints {}
-set handle [open $out_dir/endpoints.txt r]
-foreach line [split [read $handle] "\n"] {
-  if {[regexp {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)$} $line -> end slack start]} {
-    lappend endpoints [list $end [format %.1f $slack] $start]
-  } elseif {[string match "Endpoint *" $line]} {
-    puts "synthesis: unread line in $out_dir/endpoints.txt: $line"
-    exit 1
-  }
-}
-close $handle
-set endpoint_total [llength $endpoints]
-if {$endpoint_total >= $endpoint_count} {
-  set endpoint_total "${endpoint_count}+"
-}
-
 # Write the summary and fail on a missing or negative slack
 set summary "$top cells $cells area $area slack $estimate_slack unbuffered_slack $ideal_slack"
 set handle [open $out_dir/summary.txt w]
 puts $handle $summary
 puts "synthesis: $summary"
-set line "unbuffered_endpoints_below_zero $endpoint_total"
-puts $handle $line
-puts "synthesis: $line"
-foreach endpoint [lrange $endpoints 0 [expr {$endpoint_lines - 1}]] {
-  lassign $endpoint end slack start
-  set line "unbuffered_endpoint $end slack $slack from $start"
-  puts $handle $line
-  puts "synthesis: $line"
-}
 
 # Give each kept module its cells, its area with macros, and the worst slack of
 # the estimate's paths that run through it
