@@ -85,7 +85,7 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Layout (``make pnr``, ``make equiv``)
      - every unit laid out on the release RTL routes with no router DRC violation and no negative slack at either corner, and its routed netlist is proved equal to its RTL, except where the layout table below says otherwise.
    * - Netlist simulation
-     - ``make gls`` has not been run on the netlist of the final RTL. On the netlist of the RTL before the input transform's carry-select sums it passes. From X, with reset held for one edge, 3 of the 9 control outputs are unknown before the first clock edge and every control output is known in the 1,000 cycles after it (``gls_reset``), and ``direct3x3_s1_pad1`` matches its 1,008 expected bytes on the netlist. The two runs took 43 s and 208 s, one after the other, with a peak of 5.1 GB. Only that one top-level case runs, and cell timing is not simulated. Synthesis turns 1,492 register bits of the final RTL (1,496 before that change) into constants because their value can never change, and for a bit without a reset it takes that constant as the power-up value, so those bits never start from X in the netlist run.
+     - ``make gls`` passes on the netlist of the first run of ``make synth`` on the final RTL. From X, with reset held for one edge, 3 of the 9 control outputs are unknown before the first clock edge and every control output is known in the 1,000 cycles after it (``gls_reset``), and ``direct3x3_s1_pad1`` matches its 1,008 expected bytes on the netlist. The target took 43 s with a peak of 5.7 GB. It passed the same way on the netlist of the RTL before the input transform's carry-select sums. Only that one top-level case runs, and cell timing is not simulated. Synthesis turns 1,492 register bits into constants because their value can never change, and for a bit without a reset it takes that constant as the power-up value, so those bits never start from X in the netlist run.
    * - Macro timing
      - the macros' Liberty files have one corner, so the same macro timing serves both corners.
 
