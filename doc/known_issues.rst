@@ -77,11 +77,11 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Per unit in the full-size run
      - cells, area in um2, worst slack in ps of the estimate against the full period, including the paths that cross the unit's ports, and the unit's own unused share of the period in ps, in the first run on the final RTL: cmd 6,458, 914, +36.3, 78.7; dma 82,530, 15,698, +18.5, 48.7; spad 75,904, 452,538, +18.0, 35.3; seq 46,314, 6,997, +67.7, 80.6; itx 215,852, 28,639, +12.2, 39.1; ktx 311,922, 41,690, +63.3, 75.5; mac 990,079, 132,742, +74.4, 129.7; acc 422,788, 97,462, +78.8, 102.8; vpu 447,840, 65,536, +12.2, 13.3; and +12.0 ps, 18.8 for the paths of the top itself. Synthesis aims at 94% of the period, and with the units built apart its estimate leaves each unit its own share of the period unused, where a flat build leaves 6% (150 ps). ``make synth`` reads each unit's share from the estimate and adds it to that unit's slacks, so these figures count against the full 2,500 ps. Before that, it added 150 ps to every unit and printed slacks 20 to 137 ps too high. The input transform's worst is now its scratchpad request port (``o_sp_valid``), and the post-processing's its scratchpad read address port (``o_spr_addr``). Before the input transform's carry-select sums it had 189,012 cells, 25,706 um2, +27.7 ps and a share of 75.7 ps, and spad had 75,761 cells, 452,568 um2 and +17.1 ps, the other units as above. On the RTL before the post-processing's last change the slacks were cmd +37.2, dma +18.5, spad +17.1, seq +69.7, itx +27.5, ktx +63.3, mac +74.6, acc +78.8, vpu +15.1 and the top +12.4. No path of the estimate fails in any of these runs.
    * - Post-processing FP stages
-     - every FP32 multiplier of the FP16 lanes, and every FP32 adder of the FP16 lanes and of the FP16 pooling, normalizes in one stage and rounds in the next. The INT8 lanes split the residual add from its saturation and wait at the end, the multiplier setting of the INT8 lanes has one copy per pixel, and the lanes of both formats take 19 cycles. The scale, the residual scale and the leaky slope of the FP16 lanes are constant for a job, so each lane now takes them into its multipliers a stage ahead of the value. There they are unpacked (significand with its hidden bit, exponent, zero, infinity and NaN flags) and tripled, into registers of the lane's own under ``keep`` in place of the ``dont_touch`` copies. The product stage splits the value, not the operand, into quarters, and each pair of the value's bits picks 0, b, 2b or 3b, so neither a recoding of the operand nor a decoding of its exponent is left on that stage. The lanes' latency, their order and every result are unchanged. The worst path of the full-size run (-121 ps, ``leaky_r`` to ``u_leaky.s1_part_r``) ran from the slope copy through the recoding that synthesis builds from the operand's bits, whose nets each drive some 24 partial-product gates. Under ``dont_touch`` the slope net gets no buffer, and in the FP16 lane alone one slope bit drove 17.9 fF through the smallest inverter (256 ps slew). The whole-design timing counts such nets with longer wires and less repair than the unit's estimate, which turned the estimate's +15 ps into -121 ps. An earlier form of this change, which unpacked the operands into kept registers but still split the operand into quarters, made the full-size synthesis of ``make synth`` miss by 193 ps at the scale multiplier's operand register. So the hidden-bit and zero-detect logic was not the cause, and the operand's fan-out into the quarter products was. A probe outside the suite, eight FP16 lanes behind a shared two-context slope register synthesized alone, shows the same order. The worst first-stage path of its timing without repair was -22.1 ps before, -95.5 ps in the earlier form and +25.6 ps now, where it starts at the value, and its estimate met the clock with 154, 152 and 162 ps to spare. The normalize stage of the same multipliers (``s2_exp_r`` to ``s3_value_r``) has -107 ps in that timing of the probe now, against -90 ps before, and it moved by 82 ps between two runs of the same logic written two ways, so it may become the worst path of the full-size run. The FP16 lane alone had 10,101 cells, 1,388 um2 and 156 ps to spare before, and has 9,826 cells, 1,358 um2 and 167 ps to spare now, with no first stage of the scale, residual scale or leaky multipliers among its latest paths. ``pnp_vpu`` alone had 453,175 cells and 156 ps to spare before, and 449,143 cells and 112 ps to spare in the earlier form, whose latest path was the INT8 lanes' zero-point add (``corr_r`` to ``sum_r``), which this change does not touch, and it was not run alone on this RTL. The full-size synthesis of ``make synth`` (run with seven threads) on this RTL misses the clock by 75 ps, with 2,586,468 cells and 841,094 um2, and its worst path of the whole-design timing now lies in the FP16 input transform's lanes (``u_itx/u_fp.g_lane[1].u_lane.x_r`` to ``t_r``), outside the post-processing, which has 447,840 cells and 65,536 um2 there. The INT8 lanes' leaky product was not changed. In the full-size run of the earlier form its path from the per-pixel slope copy (``leaky_mult_r``, under ``dont_touch``) had 23 ps to spare against the full period in the unit's estimate.
+     - every FP32 multiplier of the FP16 lanes, and every FP32 adder of the FP16 lanes and of the FP16 pooling, normalizes in one stage and rounds in the next. The INT8 lanes split the residual add from its saturation and wait at the end, the multiplier setting of the INT8 lanes has one copy per pixel, and the lanes of both formats take 19 cycles. The scale, the residual scale and the leaky slope of the FP16 lanes are constant for a job, so each lane now takes them into its multipliers a stage ahead of the value. There they are unpacked (significand with its hidden bit, exponent, zero, infinity and NaN flags) and tripled, into registers of the lane's own under ``keep`` in place of the ``dont_touch`` copies. The product stage splits the value, not the operand, into quarters, and each pair of the value's bits picks 0, b, 2b or 3b, so neither a recoding of the operand nor a decoding of its exponent is left on that stage. The lanes' latency, their order and every result are unchanged. The worst path of the full-size run (-121 ps, ``leaky_r`` to ``u_leaky.s1_part_r``) ran from the slope copy through the recoding that synthesis builds from the operand's bits, whose nets each drive some 24 partial-product gates. Under ``dont_touch`` the slope net gets no buffer, and in the FP16 lane alone one slope bit drove 17.9 fF through the smallest inverter (256 ps slew). The whole-design timing counts such nets with longer wires and less repair than the unit's estimate, which turned the estimate's +18.6 ps into -121 ps. An earlier form of this change, which unpacked the operands into kept registers but still split the operand into quarters, made the full-size synthesis of ``make synth`` miss by 193 ps at the scale multiplier's operand register. So the hidden-bit and zero-detect logic was not the cause, and the operand's fan-out into the quarter products was. A probe outside the suite, eight FP16 lanes behind a shared two-context slope register synthesized alone, shows the same order. The worst first-stage path of its timing without repair was -22.1 ps before, -95.5 ps in the earlier form and +25.6 ps now, where it starts at the value, and its estimate met the clock with 154, 152 and 162 ps to spare. The normalize stage of the same multipliers (``s2_exp_r`` to ``s3_value_r``) has -107 ps in that timing of the probe now, against -90 ps before, and it moved by 82 ps between two runs of the same logic written two ways, so it may become the worst path of the full-size run. The FP16 lane alone had 10,101 cells, 1,388 um2 and 156 ps to spare before, and has 9,826 cells, 1,358 um2 and 167 ps to spare now, with no first stage of the scale, residual scale or leaky multipliers among its latest paths. ``pnp_vpu`` alone had 453,175 cells and 156 ps to spare before, and 449,143 cells and 112 ps to spare in the earlier form, whose latest path was the INT8 lanes' zero-point add (``corr_r`` to ``sum_r``), which this change does not touch, and it was not run alone on this RTL. With this change alone the full-size synthesis missed the clock by 75 ps, in the FP16 input transform's lanes (see the next entry). With that fixed as well, ``make synth`` meets the clock with 6 ps to spare, and no first stage of the FP16 scale, residual scale or leaky multipliers is among its latest paths. The INT8 lanes' leaky product was not changed. In the full-size run of the earlier form its path from the per-pixel slope copy (``leaky_mult_r``, under ``dont_touch``) had 23 ps to spare against the full period in the unit's estimate.
    * - Input transform FP16 lanes
      - each column sum and each row sum of B^T d B is reduced to a sum word and a carry word and then resolved by carry select, split at bit 23 of the 45-bit column sum and at bit 24 of the 48-bit row sum, with both upper halves under ``keep``. The lanes' latency, their order and every result are unchanged. Before this change synthesis shared each column sum across the round's row choice and built its carry network as a ripple chain of about 40 full-adder and majority cells from ``x_r`` to ``t_r``, because the lane's own estimate had time to spare. In the lane alone a bit of ``x_r`` drove at most 16 gate inputs, most of them 5 or 6, so fan-out was not the cause. The whole-design timing adds wire to every cell of such a chain, and in the full-size run of ``make synth`` on the RTL before this change the lanes' column stage (``u_itx/u_fp.g_lane[1].u_lane.x_r`` to ``t_r``) was the worst path, at -75 ps. With the synthesis script of ``make synth`` run on one lane alone, the worst column-stage path of the timing without buffering went from +163.9 to +244.8 ps and the worst row-stage path from +162.4 to +154.4 ps, and the lane grew from 48,048 cells and 6,329 um2 to 64,677 cells and 7,964 um2. Run on the FP16 datapath (both lanes and the serializer), with the lanes built apart and timed across their border, the column stage went from +70.7 to +196.4 ps and the row stage from +85.2 to +122.2 ps, and the datapath grew from 18,271 to 21,026 um2. In the same two runs the decode stage, which this change does not touch, went from -199.9 to -109.4 ps, so differences of that size between runs are noise. One full-size run of the synthesis script of ``make synth`` (six threads) on this RTL misses the clock by 17 ps, against 75 ps before, with 2,599,488 cells and 842,202 um2, and its worst path of the whole-design timing now lies in the INT8 post-processing lanes (``u_vpu/g_pixel[0].g_lane[4].u_lane.res_r`` to ``y_sum_r``), whose RTL and netlist figures did not change. The input transform has 215,843 cells and 28,640 um2 there, against 189,105 and 25,717, and its latest path inside the unit in the estimate is now the row stage's round choice (``s2_round_r`` of one lane to ``v_r`` of the other, because synthesis merged the two lanes' equal registers), with 14 ps to spare against the unit's unused share of the period. The multiplier array, whose RTL is unchanged, went from 1,003,894 to 990,079 cells between the two runs, so the runs differ by more than this change. The input transform's layout and equivalence proof have not been run on this RTL.
    * - Unit synthesis (``make synth-units``)
-     - the command processor, kernel transform and post-processing were run alone on their final RTL with the 94% aim, before the slack was read against the full period: the FLOW-040 timing of each met the clock with 221, 155 and 156 ps to spare. The input transform was not run alone on its final RTL. On the RTL before these changes every unit alone had positive slack in its last run: cmd 15.2 ps, dma 12.8 ps, seq 10.9 ps (46,848 cells), itx 5.0 ps, ktx 15.0 ps, mac 13.5 ps, acc 30.8 ps, vpu 13.3 ps, and the FP library's adder 21.6 ps and rounding stage 13.0 ps. The FP library's multiplier was not run alone again after its first stage was split. These margins are thin and listed so that later changes watch them; the synthesis tool spends spare time on area, so its slack is always near zero, and the same RTL gave between +1.8 and +45 ps for the post-processing in different runs.
+     - the command processor, kernel transform and post-processing were run alone on their final RTL with the 94% aim, before the slack was read against the full period: the whole-block timing of each met the clock with 221, 155 and 156 ps to spare. The input transform was not run alone on its final RTL. On the RTL before these changes every unit alone had positive slack in its last run: cmd 15.2 ps, dma 12.8 ps, seq 10.9 ps (46,848 cells), itx 5.0 ps, ktx 15.0 ps, mac 13.5 ps, acc 30.8 ps, vpu 13.3 ps, and the FP library's adder 21.6 ps and rounding stage 13.0 ps. The FP library's multiplier was not run alone again after its first stage was split. These margins are thin and listed so that later changes watch them; the synthesis tool spends spare time on area, so its slack is always near zero, and the same RTL gave between +1.8 and +45 ps for the post-processing in different runs.
    * - Layout (``make pnr``, ``make equiv``)
      - every unit laid out on the release RTL routes with no router DRC violation and no negative slack at either corner, and its routed netlist is proved equal to its RTL, except where the layout table below says otherwise.
    * - Netlist simulation
