@@ -10,6 +10,15 @@ SYN_UNITS := pnp_cmd pnp_dma pnp_spad pnp_seq pnp_itx pnp_ktx pnp_mac pnp_acc pn
 PNR_UNITS ?= $(SYN_UNITS)
 EQ_UNITS ?= $(PNR_UNITS)
 
+# Wall-clock budget of each proof in seconds. The input transform and the
+# post-processing get more, because a loaded machine ended the input
+# transform's proof at 30 minutes without an answer. A proof that runs out of
+# its budget fails its unit.
+EQ_BUDGET_S ?= 1800
+EQ_BUDGET_S_pnp_itx ?= 7200
+EQ_BUDGET_S_pnp_vpu ?= 10800
+EQ_JOBS = $(foreach unit,$(EQ_UNITS),$(unit):$(or $(EQ_BUDGET_S_$(unit)),$(EQ_BUDGET_S)))
+
 .PHONY: synth synth-units pnr equiv syn-files
 
 # RTL parameters of a unit's layout, the VERILOG_TOP_PARAMS of its settings in
@@ -59,10 +68,11 @@ pnr: syn-files
 
 # Each routed netlist against its RTL
 equiv: syn-files
-	@failed=""; for unit in $(EQ_UNITS); do \
+	@failed=""; for job in $(EQ_JOBS); do \
+		unit=$${job%:*}; budget=$${job#*:}; \
 		params=$$($(call UNIT_PARAMS,$$unit)) || { failed="$$failed $$unit"; continue; }; \
-		echo "equiv: $$unit$${params:+ with $$params}"; \
-		$(EQUIV_CMD) $$unit $(abspath $(SYN_BUILD))/eq/$$unit \
+		echo "equiv: $$unit$${params:+ with $$params}, budget $$budget s"; \
+		EQ_BUDGET_S=$$budget $(EQUIV_CMD) $$unit $(abspath $(SYN_BUILD))/eq/$$unit \
 			$(abspath $(SYN_BUILD))/layout/results/asap7/$$unit/base/6_final.v \
 			$(abspath $(SYN_BUILD))/$$unit/stages $(abspath $(SYN_FILES)) "$$params" || \
 			failed="$$failed $$unit"; \
