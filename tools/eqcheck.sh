@@ -4,7 +4,9 @@
 # PARAMETERS, pairs of name and value in one word, are set on TOP as they were
 # for synthesis.
 # The RAM wrappers are read on their macros, which both sides keep as boxes.
-# Only exit 0 of the checker passes; no answer is a failure.
+# Only exit 0 of the checker passes; no answer is a failure. EQ_BUDGET_S sets
+# the checker's wall-clock budget in seconds, and a proof that runs out of it
+# ends with no answer.
 set -uo pipefail
 
 top=$1
