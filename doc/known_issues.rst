@@ -193,17 +193,17 @@ checks come on top.
      - 4.7 GB
    * - mac
      - 2 of 16 position groups (note 3)
-     - 156,784
+     - 157,733
      - 0
-     - 51.7%
-     - 259.0
-     - 24.9
-     - 1,171.5
-     - 10.0
+     - 51.9%
+     - 340.8
+     - 32.2
+     - 1,120.4
+     - 11.2
      - 0
      - proved
-     - 5.6 min
-     - 2.1 GB
+     - 13.0 min
+     - 2.2 GB
    * - acc
      - whole (note 4)
      - 574,488
@@ -263,13 +263,16 @@ Notes on the rows:
    the fast corner by 2.2 and 3.7 ps). ``make equiv`` sets the same
    parameters on the RTL.
 3. The MAC array is laid out with 2 of its 16 position groups
-   (``POSITION_GROUPS`` in ``syn/pnp_mac.mk``, 123,880 cells after
+   (``POSITION_GROUPS`` in ``syn/pnp_mac.mk``, 123,242 cells after
    synthesis), because the whole array of about a million cells is estimated
    at an hour and 16 GB of layout. The array's control still drives two groups
    placed apart, so its nets to every group are buffered, wired and timed, at
    an eighth of the full load. ``make equiv`` sets the same parameter on the
    RTL. Every unit other than the MAC array and the scratchpad is laid out
-   whole.
+   whole. The row is the run on the RTL that rounds the fused dot products in
+   the shared FP32 normalize block. Its layout took 13.0 minutes on a machine
+   loaded with other jobs (5.6 minutes on the RTL before), and its proof 9.6
+   minutes and 3.1 GB.
 4. The accumulator's first run on the release RTL routed with no DRC
    violation but was stopped in its final report to free a layout slot. The
    row gives the second run, which passed ``make pnr``.
