@@ -17,6 +17,9 @@ EQ_UNITS ?= $(PNR_UNITS)
 EQ_BUDGET_S ?= 1800
 EQ_BUDGET_S_pnp_itx ?= 7200
 EQ_BUDGET_S_pnp_vpu ?= 10800
+# Units whose proof starts from a cycle of reset (i_rst_n low) instead of any
+# power-up state. None by default, because that is the weaker claim.
+EQ_FROM_RESET_UNITS ?=
 EQ_JOBS = $(foreach unit,$(EQ_UNITS),$(unit):$(or $(EQ_BUDGET_S_$(unit)),$(EQ_BUDGET_S)))
 
 .PHONY: synth synth-units pnr equiv syn-files
@@ -72,7 +75,8 @@ equiv: syn-files
 		unit=$${job%:*}; budget=$${job#*:}; \
 		params=$$($(call UNIT_PARAMS,$$unit)) || { failed="$$failed $$unit"; continue; }; \
 		echo "equiv: $$unit$${params:+ with $$params}, budget $$budget s"; \
-		EQ_BUDGET_S=$$budget $(EQUIV_CMD) $$unit $(abspath $(SYN_BUILD))/eq/$$unit \
+		reset=; case " $(EQ_FROM_RESET_UNITS) " in *" $$unit "*) reset=i_rst_n;; esac; \
+		EQ_BUDGET_S=$$budget EQ_RESET=$$reset $(EQUIV_CMD) $$unit $(abspath $(SYN_BUILD))/eq/$$unit \
 			$(abspath $(SYN_BUILD))/layout/results/asap7/$$unit/base/6_final.v \
 			$(abspath $(SYN_BUILD))/$$unit/stages $(abspath $(SYN_FILES)) "$$params" || \
 			failed="$$failed $$unit"; \
