@@ -6,7 +6,8 @@
 # The RAM wrappers are read on their macros, which both sides keep as boxes.
 # Only exit 0 of the checker passes; no answer is a failure. EQ_BUDGET_S sets
 # the checker's wall-clock budget in seconds, and a proof that runs out of it
-# ends with no answer.
+# ends with no answer. EQ_RESET names the active-low reset port: both designs
+# are then compared from one cycle of reset on, not from any power-up state.
 set -uo pipefail
 
 top=$1
@@ -18,6 +19,7 @@ parameters=${6:-}
 platform=$FLOW_HOME/platforms/asap7
 lib_dir=$platform/lib/NLDM
 budget_s=${EQ_BUDGET_S:-1800}
+reset_port=${EQ_RESET:-}
 
 libs=""
 for group in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
@@ -86,8 +88,11 @@ budget_wall_s: $budget_s
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 JOB
+if [ -n "$reset_port" ]; then
+  printf "reset: {%s: 0}\nreset_cycles: 1\n" "$reset_port" >>"$work/job.yaml"
+fi
 
-echo "eqcheck: $top: proving the netlist against the RTL (golden_x $golden_x)"
+echo "eqcheck: $top: proving the netlist against the RTL (golden_x $golden_x${reset_port:+, from a reset on $reset_port})"
 (cd "$work" && eqcheck --config job.yaml >"$work/run.log" 2>&1)
 status=$?
 tail -n 3 "$work/run.log"
