@@ -115,16 +115,16 @@ checks come on top.
      - Peak memory
    * - cmd
      - whole
-     - 10,187
+     - 9,891
      - 0
-     - 59.4%
-     - 537.0
-     - 26.4
-     - 1,229.0
-     - 10.4
+     - 58.6%
+     - 563.8
+     - 25.2
+     - 1,247.6
+     - 8.9
      - 0
      - proved
-     - 0.7 min
+     - 0.5 min
      - 0.4 GB
    * - dma
      - whole (note 1)
@@ -154,17 +154,17 @@ checks come on top.
      - 3.6 GB
    * - seq
      - whole
-     - 58,080
+     - 59,439
      - 0
-     - 51.0%
-     - 242.0
-     - 36.4
-     - 826.2
-     - 6.9
+     - 51.6%
+     - 194.0
+     - 32.9
+     - 795.8
+     - 7.8
      - 0
      - proved
-     - 3.0 min
-     - 0.9 GB
+     - 1.0 min
+     - 1.0 GB
    * - itx
      - whole
      - 267,939
@@ -179,7 +179,7 @@ checks come on top.
      - 7.3 min
      - 3.3 GB
    * - ktx
-     - whole
+     - whole (note 7)
      - 369,817
      - 0
      - 49.6%
@@ -218,18 +218,18 @@ checks come on top.
      - 33.5 min
      - 7.0 GB
    * - vpu
-     - whole, earlier RTL (note 5)
-     - 535,347
+     - whole (note 5)
+     - 523,316
      - 0
-     - 49.5%
-     - 262.9
-     - 8.8
-     - 960.8
-     - 1.7
+     - 49.0%
+     - 313.6
+     - 20.8
+     - 994.2
+     - 5.2
      - 0
-     - not proved
-     - 48.6 min
-     - 6.5 GB
+     - not proved (note 5)
+     - 18.6 min
+     - 6.4 GB
 
 Notes on the rows:
 
@@ -276,14 +276,17 @@ Notes on the rows:
 4. The accumulator's first run on the release RTL routed with no DRC
    violation but was stopped in its final report to free a layout slot. The
    row gives the second run, which passed ``make pnr``.
-5. The post-processing passed ``make pnr`` on the RTL before the release
-   changed its residual stages (450,591 cells after synthesis, about an hour
-   of ``make pnr``). Its proof was stopped after 10 minutes, in the checker,
-   to free a layout slot, and the release RTL of the post-processing has not
-   been laid out. An earlier run on the same RTL was ended by the machine's
-   out-of-memory killer in clock tree synthesis, with about 4 GB in the router's
-   process while other jobs held the rest. A run on the release RTL was
-   stopped after 21 minutes, in placement, to keep memory for two CI runs.
+5. The post-processing is laid out whole. Its RTL has no parameter that sets
+   its lane or pixel count (``LANES`` and ``DRAIN_PX`` are constants of the
+   shared package), so it has no reduced size from the same RTL. The row is
+   the run on the release RTL (447,182 cells after synthesis). Its proof has
+   not been run to an answer. It was started twice with its budget of
+   10,800 s, and both runs were stopped after about a minute and a half, with
+   about 8 GB already in the checker, so that shorter units could run first.
+   Earlier layouts of older RTL took up
+   to 48.6 minutes and 6.5 GB on a loaded machine, and one was ended by the
+   out-of-memory killer in clock tree synthesis while other jobs held most
+   of the memory.
 
 6. The input transform's proof on the release RTL gave no answer. Its first
    run ended when the disk filled, and the second ran out of its 30-minute
@@ -291,9 +294,14 @@ Notes on the rows:
    routed input transform of the RTL before its lanes returned to four stages
    was proved equal to that RTL.
 
+7. The kernel transform's row is on the RTL before a comment was added to its
+   lanes. That change alters no logic, so the unit was not laid out again.
+   The command processor's row is on the RTL that clears ``STATUS.BUSY``
+   when an abort ends or the engine halts.
+
 The proofs leave the power-up value of every register free. Where the
-reference that the checker writes from the RTL holds an X (cmd, seq and
-itx), the proof takes it as any value, so the routed netlist may differ from
+reference that the checker writes from the RTL holds an X (cmd, seq, itx and
+vpu), the proof takes it as any value, so the routed netlist may differ from
 the RTL in those bits.
 
 Verification limits
