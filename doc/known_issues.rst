@@ -166,7 +166,7 @@ checks come on top.
      - 1.0 min
      - 1.0 GB
    * - itx
-     - whole
+     - whole, earlier RTL (note 6)
      - 267,939
      - 0
      - 55.8%
@@ -176,7 +176,7 @@ checks come on top.
      - 5.0
      - 0
      - not proved (note 6)
-     - 7.3 min
+     - 4.6 min
      - 3.3 GB
    * - ktx
      - whole (note 7)
@@ -280,19 +280,25 @@ Notes on the rows:
    its lane or pixel count (``LANES`` and ``DRAIN_PX`` are constants of the
    shared package), so it has no reduced size from the same RTL. The row is
    the run on the release RTL (447,182 cells after synthesis). Its proof has
-   not been run to an answer. It was started twice with its budget of
-   10,800 s, and both runs were stopped after about a minute and a half, with
-   about 8 GB already in the checker, so that shorter units could run first.
-   Earlier layouts of older RTL took up
-   to 48.6 minutes and 6.5 GB on a loaded machine, and one was ended by the
-   out-of-memory killer in clock tree synthesis while other jobs held most
-   of the memory.
+   not been run to an answer. It was started twice with its budget of 10,800
+   s, and both runs were stopped after about a minute and a half, with about 8
+   GB already in the checker, so that shorter units could run first. Earlier
+   layouts of older RTL took up to 48.6 minutes and 6.5 GB on a loaded
+   machine, and one was ended by the out-of-memory killer in clock tree
+   synthesis while other jobs held most of the memory.
 
-6. The input transform's proof on the release RTL gave no answer. Its first
-   run ended when the disk filled, and the second ran out of its 30-minute
-   budget on the loaded machine (exit 2, 3,320 s of processor time). The
-   routed input transform of the RTL before its lanes returned to four stages
-   was proved equal to that RTL.
+6. The input transform's row is on the RTL before its FP16 column and row sums
+   were changed to carry select, and the release RTL of the input transform
+   has not been laid out. On that earlier RTL no proof gave an answer. The
+   proof from any power-up state ran out of its budget of 7,200 s (exit 2,
+   12,518 s of processor time, 11.0 GB at its peak), and the checker reported
+   that it had found no relation between the registers of the two designs, and
+   that a state machine encoded otherwise in the netlist may start in a state
+   that the RTL lacks. A proof from one cycle of reset (``make equiv
+   EQ_FROM_RESET_UNITS=pnp_itx``), which is the weaker claim, was stopped
+   after about 7 minutes without an answer. Earlier runs ended when the disk
+   filled and at a 30-minute budget. The routed input transform of the RTL
+   before its lanes returned to four stages was proved equal to that RTL.
 
 7. The kernel transform's row is on the RTL before a comment was added to its
    lanes. That change alters no logic, so the unit was not laid out again.
