@@ -166,18 +166,18 @@ checks come on top.
      - 1.0 min
      - 1.0 GB
    * - itx
-     - whole, earlier RTL (note 6)
-     - 267,939
+     - whole
+     - 307,513
      - 0
-     - 55.8%
-     - 286.7
-     - 31.0
-     - 1,111.1
-     - 5.0
+     - 56.7%
+     - 369.3
+     - 31.8
+     - 1,169.6
+     - 4.0
      - 0
      - not proved (note 6)
-     - 4.6 min
-     - 3.3 GB
+     - 5.2 min
+     - 3.6 GB
    * - ktx
      - whole (note 7)
      - 369,817
@@ -287,14 +287,15 @@ Notes on the rows:
    machine, and one was ended by the out-of-memory killer in clock tree
    synthesis while other jobs held most of the memory.
 
-6. The input transform's row is on the RTL before its FP16 column and row sums
-   were changed to carry select, and the release RTL of the input transform
-   has not been laid out. On that earlier RTL no proof gave an answer. The
-   proof from any power-up state ran out of its budget of 7,200 s (exit 2,
-   12,518 s of processor time, 11.0 GB at its peak), and the checker reported
-   that it had found no relation between the registers of the two designs, and
-   that a state machine encoded otherwise in the netlist may start in a state
-   that the RTL lacks. A proof from one cycle of reset (``make equiv
+6. The input transform's row is the run on the release RTL, with its FP16
+   column and row sums in carry select (215,330 cells after synthesis). Its
+   proof has not been run to an answer. On the RTL before that change, whose
+   layout also passed ``make pnr``, no proof gave an answer. The proof from
+   any power-up state ran out of its budget of 7,200 s (exit 2, 12,518 s of
+   processor time, 11.0 GB at its peak), and the checker reported that it had
+   found no relation between the registers of the two designs, and that a
+   state machine encoded otherwise in the netlist may start in a state that
+   the RTL lacks. A proof from one cycle of reset (``make equiv
    EQ_FROM_RESET_UNITS=pnp_itx``), which is the weaker claim, was stopped
    after about 7 minutes without an answer. Earlier runs ended when the disk
    filled and at a 30-minute budget. The routed input transform of the RTL
