@@ -52,7 +52,7 @@ reference model. Open items and measured limits are in
 | MAC array busy from first to last tile, 56x56x64-to-64 INT8 F(2x2), 150-cycle read latency, ready low on 20% of cycles | at least 85% | 99.75% (50,176 of 50,303 cycles) | `make perf` |
 | F(2x2) cycles over direct cycles on that layer | at most 0.5 | 0.419 (56,953 against 135,974) | `make perf` |
 | DMA read bandwidth, long box, 200-cycle read latency | at least 90% | 99.4% (32,768 beats in 32,968 cycles) | `make dma-bw` |
-| RTL line and branch coverage | at least 90% | 99.9% lines, 99.2% branches, 93 of 93 cover points | `make coverage` |
+| RTL line and branch coverage | at least 90% | 99.9% lines, 99.4% branches, 94 of 94 cover points | `make coverage` |
 | FP16 F(2x2) accuracy, largest error over the sum of absolute products, 1/3/8/64 input channels | under 2^-9 | 2^-11.05 worst (RTL runs), 2^-11.07 worst (model) | `make accuracy` |
 | FP16 F(4x4) accuracy, same measure | under 2^-7 | 2^-11.36 worst (RTL runs), 2^-11.05 worst (model) | `make accuracy` |
 | Mutants killed | 30, at most two waived | 39 of 41 rows killed, 2 waived as equivalent | `make mutants` |
@@ -87,25 +87,29 @@ weight reads allow, at least 64.0%, and that aim is not met.
 ## Synthesis and layout
 
 The full-size design is synthesized unit by unit and timed whole by
-`make synth`. It misses 400 MHz at the slow corner by 121 ps, in the FP16
-post-processing's leaky slope multiplier, while every path of the layout
-estimate meets the clock. `make pnr` lays out each unit and `make equiv`
-proves each routed netlist equal to its RTL. On the release RTL both pass
-for the command processor, the DMA, the scratchpad, the sequencer, the kernel
-transform, the MAC array and the accumulator. The input transform passes
-`make pnr`, but its proof ended without an answer, and the post-processing
-passed `make pnr` only on the RTL before its last change. `make gls` runs the
-synthesized netlist from X through reset and one top-level case.
+`make synth`. Every path of the layout estimate and the timing of the whole
+design meet 400 MHz at the slow corner, the whole design with 6 ps to spare
+(two runs, the same figure), with 2,599,694 cells and 842,215 um2.
+`make gls` passes on that netlist: it leaves reset from X with every control
+output known and runs one top-level case. `make pnr` lays out each unit and `make equiv` proves each routed netlist
+equal to its RTL. On the release RTL, `make pnr` passes for every unit: each
+routes with no router DRC violation and no negative setup or hold slack at
+the WC and BC corners at 400 MHz. `make equiv` proves the routed netlist equal
+to its RTL for the command processor, the DMA, the scratchpad, the sequencer,
+the kernel transform, the MAC array and the accumulator. The proofs of the
+input transform and the post-processing have not given an answer
+(`doc/known_issues.rst` says why).
 
-Two units are laid out at reduced size, from the same RTL, constraints and
-layout settings as the full size. The MAC array has 2 of its 16 position
-groups (`POSITION_GROUPS` in `syn/pnp_mac.mk`), because the whole array is
+The MAC array is laid out with 2 of its 16 position groups
+(`POSITION_GROUPS` in `syn/pnp_mac.mk`), because the whole array is
 estimated at an hour and 16 GB of layout. Its control still drives groups
 placed apart, so the nets from the control to every group are timed. The
-scratchpad has a quarter of its
-size (`LINES` 1024 and `WBUF_WORDS` 1024 in `syn/pnp_spad.mk`), because the
-full size did not route. Every other unit is laid out whole.
-`doc/known_issues.rst` gives every figure.
+scratchpad is laid out at a quarter of its size (`LINES` 1024 and
+`WBUF_WORDS` 1024 in `syn/pnp_spad.mk`), because the full size did not
+route. Both use the same RTL, constraints and layout settings as the full
+size. Every other unit is laid out whole, the post-processing included,
+because it has no parameter for a smaller size. `doc/known_issues.rst` gives
+every figure.
 
 ## Running
 
