@@ -91,7 +91,9 @@ The full-size design is synthesized unit by unit and timed whole by
 design meet 400 MHz at the slow corner, the whole design with 6 ps to spare
 (two runs, the same figure), with 2,599,694 cells and 842,215 um2.
 `make gls` passes on that netlist: it leaves reset from X with every control
-output known and runs one top-level case. `make pnr` lays out each unit and `make equiv` proves each routed netlist
+output known and runs one top-level case.
+
+`make pnr` lays out each unit and `make equiv` proves each routed netlist
 equal to its RTL. On the release RTL, `make pnr` passes for every unit: each
 routes with no router DRC violation and no negative setup or hold slack at
 the WC and BC corners at 400 MHz. `make equiv` proves the routed netlist equal
@@ -165,10 +167,15 @@ with its run time, the load average and the processor time of all its steps.
 To try a clean clone as CI sees it, run `env -i PATH="$PATH" TERM=dumb
 .ci/run`. Without `HOME` it uses `build/home`.
 
-A run of `.ci/run` on a clean clone with an empty environment, on the
-shared 8-processor machine at load average 34 to 64, passed every step in
-5,444 s (91 minutes). Its processes used about 15,100 s of processor time,
-so it needs at least 1,890 s (32 minutes) on 8 idle processors.
+A run of `.ci/run` on a clean clone of the release RTL with an empty
+environment, on an 8-processor machine that was also running two full-size
+syntheses and a layout (load average 24 to 28), passed every step in
+1,632 s. Its closing line gave 9,849 s of processor time, so it needs at
+least 1,231 s on 8 idle processors and about 4,900 s on 2. Of that,
+`make test` took 5,553 s for its 780 cases. `make coverage` ran the 51 cases
+of `dv/cov/cases.list` and the 27 newer cases that the list does not name
+yet, and the build of the top-level testbench took 805 s of processor time.
+The simulator runs on one thread, and a proof task holds two slots.
 
 ## Documents
 
