@@ -289,7 +289,9 @@ Notes on the rows:
 
 6. The input transform's row is the run on the release RTL, with its FP16
    column and row sums in carry select (215,330 cells after synthesis). Its
-   proof has not been run to an answer. On the RTL before that change, whose
+   proof has not been run to an answer: a run with the 7,200 s budget was
+   started on this RTL and ended after a few minutes, without an answer,
+   when the job that held it was stopped. On the RTL before that change, whose
    layout also passed ``make pnr``, no proof gave an answer. The proof from
    any power-up state ran out of its budget of 7,200 s (exit 2, 12,518 s of
    processor time, 11.0 GB at its peak), and the checker reported that it had
