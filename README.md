@@ -176,6 +176,11 @@ least 1,231 s on 8 idle processors and about 4,900 s on 2. Of that,
 of `dv/cov/cases.list` and the 27 newer cases that the list does not name
 yet, and the build of the top-level testbench took 805 s of processor time.
 The simulator runs on one thread, and a proof task holds two slots.
+The next run, on a clean clone of the same RTL with nothing else heavy on
+the machine, passed every step in 1,406 s, with 10,349 s of processor time
+by its closing line (at least 1,293 s on 8 idle processors and about
+5,200 s on 2). Its load average still reached 13 to 16 (see
+`doc/known_issues.rst`).
 
 ## Documents
 
