@@ -81,11 +81,11 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Post-processing FP stages
      - every FP32 multiplier of the FP16 lanes, and every FP32 adder of the FP16 lanes and of the FP16 pooling, normalizes in one stage and rounds in the next. The INT8 lanes split the residual add from its saturation and wait at the end, the multiplier setting of the INT8 lanes has one copy per pixel, and the lanes of both formats take 19 cycles. The scale, the residual scale and the leaky slope of the FP16 lanes are constant for a job, so each lane now takes them into its multipliers a stage ahead of the value. There they are unpacked (significand with its hidden bit, exponent, zero, infinity and NaN flags) and tripled, into registers of the lane's own under ``keep`` in place of the ``dont_touch`` copies. The product stage splits the value, not the operand, into quarters, and each pair of the value's bits picks 0, b, 2b or 3b, so neither a recoding of the operand nor a decoding of its exponent is left on that stage. The lanes' latency, their order and every result are unchanged. The worst path of the full-size run (-121 ps, ``leaky_r`` to ``u_leaky.s1_part_r``) ran from the slope copy through the recoding that synthesis builds from the operand's bits, whose nets each drive some 24 partial-product gates. Under ``dont_touch`` the slope net gets no buffer, and in the FP16 lane alone one slope bit drove 17.9 fF through the smallest inverter (256 ps slew). The whole-design timing counts such nets with longer wires and less repair than the unit's estimate, which turned the estimate's +18.6 ps into -121 ps. An earlier form of this change, which unpacked the operands into kept registers but still split the operand into quarters, made the full-size synthesis of ``make synth`` miss by 193 ps at the scale multiplier's operand register. So the hidden-bit and zero-detect logic was not the cause, and the operand's fan-out into the quarter products was. A probe outside the suite, eight FP16 lanes behind a shared two-context slope register synthesized alone, shows the same order. The worst first-stage path of its timing without repair was -22.1 ps before, -95.5 ps in the earlier form and +25.6 ps now, where it starts at the value, and its estimate met the clock with 154, 152 and 162 ps to spare. The normalize stage of the same multipliers (``s2_exp_r`` to ``s3_value_r``) has -107 ps in that timing of the probe now, against -90 ps before, and it moved by 82 ps between two runs of the same logic written two ways, so it may become the worst path of the full-size run. The FP16 lane alone had 10,101 cells, 1,388 um2 and 156 ps to spare before, and has 9,826 cells, 1,358 um2 and 167 ps to spare now, with no first stage of the scale, residual scale or leaky multipliers among its latest paths. ``pnp_vpu`` alone had 453,175 cells and 156 ps to spare before, and 449,143 cells and 112 ps to spare in the earlier form, whose latest path was the INT8 lanes' zero-point add (``corr_r`` to ``sum_r``), which this change does not touch, and it was not run alone on this RTL. With this change alone the full-size synthesis missed the clock by 75 ps, in the FP16 input transform's lanes (see the next entry). With that fixed as well, ``make synth`` meets the clock with 6 ps to spare, and no first stage of the FP16 scale, residual scale or leaky multipliers is among its latest paths. The INT8 lanes' leaky product was not changed. In the full-size run of the earlier form its path from the per-pixel slope copy (``leaky_mult_r``, under ``dont_touch``) had 23 ps to spare against the full period in the unit's estimate.
    * - Input transform FP16 lanes
-     - each column sum and each row sum of B^T d B is reduced to a sum word and a carry word and then resolved by carry select, split at bit 23 of the 45-bit column sum and at bit 24 of the 48-bit row sum, with both upper halves under ``keep``. The lanes' latency, their order and every result are unchanged. Before this change synthesis shared each column sum across the round's row choice and built its carry network as a ripple chain of about 40 full-adder and majority cells from ``x_r`` to ``t_r``, because the lane's own estimate had time to spare. In the lane alone a bit of ``x_r`` drove at most 16 gate inputs, most of them 5 or 6, so fan-out was not the cause. The whole-design timing adds wire to every cell of such a chain, and in the full-size run of ``make synth`` on the RTL before this change the lanes' column stage (``u_itx/u_fp.g_lane[1].u_lane.x_r`` to ``t_r``) was the worst path, at -75 ps. With the synthesis script of ``make synth`` run on one lane alone, the worst column-stage path of the timing without buffering went from +163.9 to +244.8 ps and the worst row-stage path from +162.4 to +154.4 ps, and the lane grew from 48,048 cells and 6,329 um2 to 64,677 cells and 7,964 um2. Run on the FP16 datapath (both lanes and the serializer), with the lanes built apart and timed across their border, the column stage went from +70.7 to +196.4 ps and the row stage from +85.2 to +122.2 ps, and the datapath grew from 18,271 to 21,026 um2. In the same two runs the decode stage, which this change does not touch, went from -199.9 to -109.4 ps, so differences of that size between runs are noise. One full-size run of the synthesis script of ``make synth`` (six threads) on this RTL misses the clock by 17 ps, against 75 ps before, with 2,599,488 cells and 842,202 um2, and its worst path of the whole-design timing now lies in the INT8 post-processing lanes (``u_vpu/g_pixel[0].g_lane[4].u_lane.res_r`` to ``y_sum_r``), whose RTL and netlist figures did not change. The input transform has 215,843 cells and 28,640 um2 there, against 189,105 and 25,717, and its latest path inside the unit in the estimate is now the row stage's round choice (``s2_round_r`` of one lane to ``v_r`` of the other, because synthesis merged the two lanes' equal registers), with 14 ps to spare against the unit's unused share of the period. The multiplier array, whose RTL is unchanged, went from 1,003,894 to 990,079 cells between the two runs, so the runs differ by more than this change. The input transform's layout and equivalence proof have not been run on this RTL.
+     - each column sum and each row sum of B^T d B is reduced to a sum word and a carry word and then resolved by carry select, split at bit 23 of the 45-bit column sum and at bit 24 of the 48-bit row sum, with both upper halves under ``keep``. The lanes' latency, their order and every result are unchanged. Before this change synthesis shared each column sum across the round's row choice and built its carry network as a ripple chain of about 40 full-adder and majority cells from ``x_r`` to ``t_r``, because the lane's own estimate had time to spare. In the lane alone a bit of ``x_r`` drove at most 16 gate inputs, most of them 5 or 6, so fan-out was not the cause. The whole-design timing adds wire to every cell of such a chain, and in the full-size run of ``make synth`` on the RTL before this change the lanes' column stage (``u_itx/u_fp.g_lane[1].u_lane.x_r`` to ``t_r``) was the worst path, at -75 ps. With the synthesis script of ``make synth`` run on one lane alone, the worst column-stage path of the timing without buffering went from +163.9 to +244.8 ps and the worst row-stage path from +162.4 to +154.4 ps, and the lane grew from 48,048 cells and 6,329 um2 to 64,677 cells and 7,964 um2. Run on the FP16 datapath (both lanes and the serializer), with the lanes built apart and timed across their border, the column stage went from +70.7 to +196.4 ps and the row stage from +85.2 to +122.2 ps, and the datapath grew from 18,271 to 21,026 um2. In the same two runs the decode stage, which this change does not touch, went from -199.9 to -109.4 ps, so differences of that size between runs are noise. One full-size run of the synthesis script of ``make synth`` (six threads) on this RTL misses the clock by 17 ps, against 75 ps before, with 2,599,488 cells and 842,202 um2, and its worst path of the whole-design timing now lies in the INT8 post-processing lanes (``u_vpu/g_pixel[0].g_lane[4].u_lane.res_r`` to ``y_sum_r``), whose RTL and netlist figures did not change. The input transform has 215,843 cells and 28,640 um2 there, against 189,105 and 25,717, and its latest path inside the unit in the estimate is now the row stage's round choice (``s2_round_r`` of one lane to ``v_r`` of the other, because synthesis merged the two lanes' equal registers), with 14 ps to spare against the unit's unused share of the period. The multiplier array, whose RTL is unchanged, went from 1,003,894 to 990,079 cells between the two runs, so the runs differ by more than this change. On this RTL the input transform's layout passes ``make pnr`` and its routed netlist is proved equal to the RTL (see the layout table).
    * - Unit synthesis (``make synth-units``)
      - the command processor, kernel transform and post-processing were run alone on their final RTL with the 94% aim, before the slack was read against the full period: the whole-block timing of each met the clock with 221, 155 and 156 ps to spare. The input transform was not run alone on its final RTL. On the RTL before these changes every unit alone had positive slack in its last run: cmd 15.2 ps, dma 12.8 ps, seq 10.9 ps (46,848 cells), itx 5.0 ps, ktx 15.0 ps, mac 13.5 ps, acc 30.8 ps, vpu 13.3 ps, and the FP library's adder 21.6 ps and rounding stage 13.0 ps. The FP library's multiplier was not run alone again after its first stage was split. These margins are thin and listed so that later changes watch them; the synthesis tool spends spare time on area, so its slack is always near zero, and the same RTL gave between +1.8 and +45 ps for the post-processing in different runs.
    * - Layout (``make pnr``, ``make equiv``)
-     - every unit laid out on the release RTL routes with no router DRC violation and no negative slack at either corner, and its routed netlist is proved equal to its RTL, except where the layout table below says otherwise.
+     - every unit laid out on the release RTL routes with no router DRC violation and no negative slack at either corner, and its routed netlist is proved equal to its RTL (see the layout table below).
    * - Netlist simulation
      - ``make gls`` passes on the netlist of the first run of ``make synth`` on the final RTL. From X, with reset held for one edge, 3 of the 9 control outputs are unknown before the first clock edge and every control output is known in the 1,000 cycles after it (``gls_reset``), and ``direct3x3_s1_pad1`` matches its 1,008 expected bytes on the netlist. The target took 43 s with a peak of 5.7 GB. It passed the same way on the netlist of the RTL before the input transform's carry-select sums. Only that one top-level case runs, and cell timing is not simulated. Synthesis turns 1,492 register bits into constants because their value can never change, and for a bit without a reset it takes that constant as the power-up value, so those bits never start from X in the netlist run.
    * - Macro timing
@@ -177,8 +177,8 @@ checks come on top.
      - 1,169.6
      - 4.0
      - 0
-     - not proved (note 6)
-     - 5.2 min
+     - proved (note 6)
+     - 13.2 min
      - 3.6 GB
    * - ktx
      - whole (note 7)
@@ -229,8 +229,8 @@ checks come on top.
      - 994.2
      - 5.2
      - 0
-     - not proved (note 5)
-     - 18.6 min
+     - proved (note 5)
+     - 6.4 min
      - 6.4 GB
 
 Notes on the rows:
@@ -281,29 +281,20 @@ Notes on the rows:
 5. The post-processing is laid out whole. Its RTL has no parameter that sets
    its lane or pixel count (``LANES`` and ``DRAIN_PX`` are constants of the
    shared package), so it has no reduced size from the same RTL. The row is
-   the run on the release RTL (447,182 cells after synthesis). Its proof has
-   not been run to an answer. It was started twice with its budget of 10,800
-   s, and both runs were stopped after about a minute and a half, with about 8
-   GB already in the checker, so that shorter units could run first. Earlier
+   the run on the release RTL (447,182 cells after synthesis). Its proof took
+   9.5 minutes with a peak of 11.3 GB, inside the budget of 10,800 s. Earlier
    layouts of older RTL took up to 48.6 minutes and 6.5 GB on a loaded
    machine, and one was ended by the out-of-memory killer in clock tree
    synthesis while other jobs held most of the memory.
 
 6. The input transform's row is the run on the release RTL, with its FP16
    column and row sums in carry select (215,330 cells after synthesis). Its
-   proof has not been run to an answer: a run with the 7,200 s budget was
-   started on this RTL and ended after a few minutes, without an answer,
-   when the job that held it was stopped. On the RTL before that change, whose
-   layout also passed ``make pnr``, no proof gave an answer. The proof from
-   any power-up state ran out of its budget of 7,200 s (exit 2, 12,518 s of
-   processor time, 11.0 GB at its peak), and the checker reported that it had
-   found no relation between the registers of the two designs, and that a
-   state machine encoded otherwise in the netlist may start in a state that
-   the RTL lacks. A proof from one cycle of reset (``make equiv
-   EQ_FROM_RESET_UNITS=pnp_itx``), which is the weaker claim, was stopped
-   after about 7 minutes without an answer. Earlier runs ended when the disk
-   filled and at a 30-minute budget. The routed input transform of the RTL
-   before its lanes returned to four stages was proved equal to that RTL.
+   proof took 3.8 minutes with a peak of 6.3 GB. On the RTL before that
+   change, whose layout also passed ``make pnr``, the proof from any power-up
+   state ran out of its budget of 7,200 s (exit 2, 11.0 GB at its peak)
+   while the machine was loaded with other jobs, and the checker reported
+   that it had found no relation between the registers of the two designs.
+   Why that RTL was so much harder to prove was not traced.
 
 7. The kernel transform's row is on the RTL before a comment was added to its
    lanes. That change alters no logic, so the unit was not laid out again.

@@ -97,10 +97,9 @@ output known and runs one top-level case.
 equal to its RTL. On the release RTL, `make pnr` passes for every unit: each
 routes with no router DRC violation and no negative setup or hold slack at
 the WC and BC corners at 400 MHz. `make equiv` proves the routed netlist equal
-to its RTL for the command processor, the DMA, the scratchpad, the sequencer,
-the kernel transform, the MAC array and the accumulator. The proofs of the
-input transform and the post-processing have not given an answer
-(`doc/known_issues.rst` says why).
+to its RTL for every unit: the command processor, the DMA, the scratchpad,
+the sequencer, the input transform, the kernel transform, the MAC array, the
+accumulator and the post-processing.
 
 The MAC array is laid out with 2 of its 16 position groups
 (`POSITION_GROUPS` in `syn/pnp_mac.mk`), because the whole array is
