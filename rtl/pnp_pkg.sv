@@ -360,7 +360,9 @@ package pnp_pkg;
     logic [WBUF_AW-1:0] lin_dst;
   } dma_task_t;
 
-  // One array step: one tile of one pass
+  // One array step: one tile of one pass. In F(4x4) round is the position
+  // round; in stride-2 F(2x2) it is the phase 2*p + q, and the tile reads
+  // region rows iy + p + 2*a and columns ix + q + 2*b (a, b = 0..3).
   typedef struct packed {
     mode_e mode;
     logic fp16;
@@ -382,7 +384,7 @@ package pnp_pkg;
     logic idle;
   } step_t;
 
-  // Weight set request for one pass
+  // Weight set request for one pass; round as in step_t
   typedef struct packed {
     mode_e mode;
     logic fp16;
@@ -401,6 +403,7 @@ package pnp_pkg;
     logic buffer;
     mode_e mode;
     logic fp16;
+    logic stride2;
     logic [6:0] tiles;
     logic [10:0] tile_cols;
     logic pool_pairs;
@@ -437,7 +440,9 @@ package pnp_pkg;
 
   // Drain beat: four output pixels by eight channels. In a row beat the
   // pixels are (x..x+3, y); in a quad beat (x, y), (x+1, y), (x, y+1), (x+1, y+1).
-  // An FP16 beat is one pixel (x, y) in data[0], as FP32 bits in [31:0].
+  // A stride-2 F(2x2) beat is a row beat of three pixels (x..x+2, y), with
+  // data[3] zero. An FP16 beat is one pixel (x, y) in data[0], as FP32 bits
+  // in [31:0].
   typedef struct packed {
     acc_t [DRAIN_PX-1:0][LANES-1:0] data;
     logic [12:0] x;

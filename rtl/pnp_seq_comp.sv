@@ -201,6 +201,7 @@ module pnp_seq_comp
     o_job.buffer = st_buf;
     o_job.mode = sc.mode;
     o_job.fp16 = sc.fp16;
+    o_job.stride2 = sc.stride2;
     o_job.tiles = st.tiles;
     o_job.tile_cols = st.tile_cols;
     o_job.pool_pairs = sc.pool_pairs;
