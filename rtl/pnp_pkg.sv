@@ -388,6 +388,8 @@ package pnp_pkg;
   typedef struct packed {
     mode_e mode;
     logic fp16;
+    // Stride-2 layer; with MODE_WINO2 the round is the phase
+    logic stride2;
     logic half;
     logic [WBUF_AW-2:0] word;
     logic [3:0] tap;
