@@ -3,8 +3,9 @@ Design review findings
 
 The plan was reviewed twice before design work by reviewers who had only the
 requirements and the plan, each working concrete cases through it. The FP16
-plan was reviewed once more after the INT8 datapath was built, and the
-deep-layer change once after it was built. The tables keep every
+plan was reviewed once more after the INT8 datapath was built, the
+deep-layer change once after it was built, and the stride-2 Winograd plan
+once before its design work. The tables keep every
 finding that held: the failing case, its severity, the fix now in the design
 or the reason for none, and the test or run that covers it. A test that is not
 written yet is marked so and listed in the known issues.
@@ -213,3 +214,57 @@ rules.
 The review also worked through the balancing of chunks, the ownership of
 regions across output blocks, the wait budgets and the burst geometry, and
 found them sound.
+
+Review of the stride-2 Winograd plan
+------------------------------------
+
+The plan for stride-2 F(2x2) by phase decomposition was reviewed against the
+requirements, the plan and the interface specification, by working stride-2
+cases through the new mode step by step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 10 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - FP16 stride-2 F(2x2) with PAD clear and IN_W 4 (OUT_W 1): input column 3 is read by no stored output but lies in the tile as phase column q = 1, b = 1. A NaN there enters V column 1 (d1 + d2) and makes output 0 NaN, where direct stride 2 gives a finite value. The same happens at IN_W 114 (outputs 54 and 55) and for the rows
+     - FP16 result differs from direct
+     - the input loads take the image as min(IN_W, 2*OUT_W + 1 - P) pixels wide and min(IN_H, 2*OUT_H + 1 - P) rows high, and pad beyond that as beyond the image. INT8 results do not change
+     - ``fp16_stride2_edge_nan_f2`` (PAD clear, even inputs from 4x4 to 114x6, NaNs and infinities in the last row and column and one in a column that is read, one layer in strips); ``stride2_sizes_pad0_f2`` (INT8, even inputs whose last row and column no output reads)
+   * - S2
+     - 14x14x512 to 7x7x512 INT8 stride-2 F(2x2): batches of 9 tiles give 9-cycle passes, but each phase's weight set takes at least 9 cycles to read and longer to fill, so the array idles
+     - throughput, no target
+     - none. The interface specification states that layers with outputs of 9x9 and smaller run at the pace of their weight sets and gain little over direct stride 2. The measured 7x7-output layer takes 0.862 times the cycles of direct stride 2, with the array busy in 36.00% of cycles, so the plan's expectation that it runs no faster than direct stride 2 was pessimistic
+     - ``deep_int8_14x14_512_stride2_f2`` and ``deep_int8_14x14_512_stride2_direct`` in ``make perf-deep``, array busy and cycles of both modes
+   * - S3
+     - the plan's bounds: a transformed weight reaches 512, not 508, because weights of -128 are legal. A product reaches 2^18 and needs 20 signed bits, not 19. The INT8 read peak is 16 words, at the first tile of a tile row, not 12
+     - wrong figures
+     - the figures are corrected in the specification. The 11-bit weights, the 35-bit sums and the reads from 16 distinct banks still hold
+     - ``stride2_extreme_f2`` (every weight -128, so transformed weights of 512, and a layer with every input -128, so products of 2^18); ``stride2_pitches_f2`` (IN row pitches of 2, 7 and 0 modulo 16)
+
+The review also found these to hold:
+
+- The F(3x3,2x2) matrices match direct convolution.
+- INT8 stride-2 F(2x2) with 2G' equals INT8 direct stride 2 bit for bit on
+  random layers with PAD clear and set, partial tiles, widths and heights
+  down to 1, nonzero zero-point padding and 1 to 5 channels.
+- The forced zeros meet only zero weights, and a band needs exactly
+  6*BAND_ROWS + 1 input rows.
+- The accumulator holds at most 2^33 and the output transform at most
+  2^36.2.
+- The phase rows of a step fall in distinct banks at an IN row pitch of 2
+  modulo 16.
+- The drain takes 3 cycles a tile against at least 4 array cycles.
+- The INT8 word pairing of the post-processing holds across strips, row
+  segments and odd tile counts.
+- An emulation of the FP16 path gave errors near 2^-12 against the bound of
+  2^-9.
+- On 112x112x64 to 64 the busy cycles are 92,416 against 129,024 in direct
+  stride 2 (0.716). The aim of 0.75 holds there partly because direct mode
+  leaves part of its last 16-pixel tile idle at a width of 56. Per output
+  pixel the ratio is 0.79.

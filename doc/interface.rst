@@ -574,7 +574,8 @@ The sizes below follow from the descriptor and are used throughout this
 document. The kernel size K is 3 in the 3x3 modes (direct, both Winograd
 modes, depthwise) and 1 in 1x1 and matrix multiply. The direct modes are the
 modes with 16 x 1 tiles: direct 3x3, depthwise, 1x1 and matrix multiply. S is
-2 with STRIDE2, else 1, and P is 1 with PAD, else 0.
+2 with STRIDE2, else 1, and P is 1 with PAD, else 0. Stride-2 F(2x2) is MODE
+1 with STRIDE2 set, and F(2x2) alone means MODE 1 with STRIDE2 clear.
 
 .. list-table:: Derived sizes
    :header-rows: 1
@@ -586,7 +587,7 @@ modes with 16 x 1 tiles: direct 3x3, depthwise, 1x1 and matrix multiply. S is
    * - IB, OB
      - ceil(IN_C/8), ceil(OUT_C/8) channel blocks
    * - TW x TH
-     - tile: 16 x 1 in direct, depthwise, 1x1 and matrix multiply; 2 x 2 in F(2x2); 4 x 4 in F(4x4)
+     - tile: 16 x 1 in direct, depthwise, 1x1 and matrix multiply; 2 x 2 in F(2x2); 3 x 3 in stride-2 F(2x2); 4 x 4 in F(4x4)
    * - TC, TR
      - ceil(OUT_W/TW) tile columns, ceil(OUT_H/TH) tile rows; with pooling in a direct mode TR is 2*PH, the rows that pooling windows use
    * - ST
@@ -596,9 +597,11 @@ modes with 16 x 1 tiles: direct 3x3, depthwise, 1x1 and matrix multiply. S is
    * - pair bytes
      - bytes of one (output block, input block) weight block: 576 (3x3 INT8), 64 (1x1 INT8), 96 (depthwise INT8); 1,152, 128 and 160 in FP16
    * - band input rows
-     - (BAND_ROWS*TH - 1)*S + K
+     - (BAND_ROWS*TH - 1)*S + K, which is 6*BAND_ROWS + 1 in stride-2 F(2x2)
    * - band input columns
-     - (ST*TW - 1)*S + K
+     - (ST*TW - 1)*S + K, which is 6*ST + 1 in stride-2 F(2x2)
+   * - EW, EH
+     - effective image width and height: min(IN_W, 2*OUT_W + 1 - P) and min(IN_H, 2*OUT_H + 1 - P) in stride-2 F(2x2), IN_W and IN_H in every other mode (see Stride-2 phases)
    * - words per row
      - ceil(pixels/2) in INT8, pixels in FP16
 
@@ -626,13 +629,13 @@ like any other (see Errors).
      - F(4x4) with INT8
    * - 3
      - STRIDE_MODE
-     - STRIDE2 with either Winograd mode or with matrix multiply
+     - STRIDE2 with F(4x4) or with matrix multiply
    * - 4
      - PAD_MODE
      - PAD with 1x1 or matrix multiply
    * - 5
      - POOL
-     - POOL is 3, or pooling with OUT_W or OUT_H below 2
+     - POOL is 3, or pooling with OUT_W or OUT_H below 2, or pooling in stride-2 F(2x2)
    * - 6
      - SIZE
      - IN_W or IN_H is 0 or above 4,096, OUT_W or OUT_H is below 1, or matrix multiply with IN_H other than 1
@@ -662,7 +665,9 @@ like any other (see Errors).
      - STRIP_TILES is odd
 
 Check 11 does not compare a layer's source tensor with its own destination
-tensor (see Where requests meet).
+tensor (see Where requests meet). Check 5 refuses pooling in stride-2 F(2x2)
+because its 2x2 windows would straddle the 3x3 tiles. Run a pooled stride-2
+layer in direct mode instead.
 
 Memory formats
 --------------
@@ -792,8 +797,12 @@ layer whose IN regions cannot hold IB planes is thus an invalid descriptor
 with KEEP set. Clear KEEP to run it with min(BLOCKS, IB) planes.
 
 A row pitch of 4 modulo 16 words makes the Winograd and direct windows
-conflict-free across the banks. Other pitches are legal, and their bank
-conflicts cost cycles, never data.
+conflict-free across the banks. Stride-2 F(2x2) reads every second row of
+IN. An INT8 step reads at most 16 words there, 4 rows by 4 words at the first
+tile of a tile row and 4 rows by 3 new words at each later tile, and an IN
+row pitch of 2 modulo 16 puts them in distinct banks. An FP16 step reads the
+same pixels, one a word, over its four cycles. Other pitches are legal, and
+their bank conflicts cost cycles, never data.
 
 Resident tensors
 ~~~~~~~~~~~~~~~~
@@ -850,6 +859,11 @@ in every byte in INT8 and +0.0 in FP16.
      - 4x4 output from 6x6 input, 36 positions in rounds of 16, 16 and 4
      - 3
      - 16
+   * - stride-2 F(2x2,3x3)
+     - INT8, FP16
+     - 3x3 output from four 4x4 phase tiles, 16 positions
+     - 4, one per phase
+     - 64
    * - direct 3x3, stride 1 or 2
      - INT8, FP16
      - 16 output pixels of one row
@@ -869,6 +883,49 @@ in every byte in INT8 and +0.0 in FP16.
 A matrix multiply of an M x IN_C matrix by an IN_C x OUT_C matrix is a 1x1
 layer on a one-row tensor of width M.
 
+Stride-2 phases
+^^^^^^^^^^^^^^^
+
+Stride-2 F(2x2) computes each 3x3 output tile from four phases of its input
+(see Winograd matrices). Phase ``ph = 2*p + q``, with p and q each 0 or 1,
+takes the pixels of row parity p and column parity q of the IN region, whose
+row 0 and column 0 are the band's and the strip's first input row and
+column. The tile at tile row ti of its band and tile column tj of its strip
+has its input origin at row ``iy = 6*ti`` and column ``ix = 6*tj`` of the IN
+region, and its phase tile for phase ph is the 4x4 array
+
+.. code-block:: text
+
+   d[a][b] = IN region pixel (row iy + p + 2*a, column ix + q + 2*b),   a, b = 0 to 3
+
+except for the forced zeros. With p = 1 the row a = 3, and with q = 1 the
+column b = 3, are not read and hold 0 in INT8 and +0 in FP16. Those pixels
+lie outside the receptive field of every output of the tile and meet only
+padding taps, so a band needs no input row or column beyond its band input
+rows and columns. Because ix is even, a phase reads only the pixels of its
+own column parity in INT8, the low pixel block of each word for q = 0 and the
+high one for q = 1.
+
+Phase ph weights the phase tile with the 2x2 sub-kernel
+
+.. code-block:: text
+
+   g_ph[a][b] = g[2*a + p][2*b + q],   a, b = 0 or 1
+
+of each 3x3 kernel g, where a tap with 2*a + p or 2*b + q above 2 is a padding
+tap of value 0 in INT8 and +0 in FP16. Phase 0 thus reads taps 0, 2, 6 and 8,
+phase 1 taps 1 and 7, phase 2 taps 3 and 5, and phase 3 tap 4.
+
+Every load of a stride-2 F(2x2) input treats the image as EW pixels wide and
+EH rows high (see Derived sizes). Pixels at or beyond column EW or row EH
+read as the padding value, as pixels outside the image do, and are not read
+from the input tensor. No stored output reads them, but with PAD clear and an
+even IN_W or IN_H they can fall inside the last tile's phase tiles, where the
+input transform would carry a NaN or an infinity from them into stored
+outputs that direct stride 2 computes as finite values. INT8 results are the
+same either way, and FP16 results differ only where such pixels hold NaN or
+an infinity.
+
 Batches
 ~~~~~~~
 
@@ -880,6 +937,12 @@ With pooling in a direct mode, batches hold complete pairs of tile rows, or
 segments of up to 32 tile columns across both rows of a pair, and the tiles
 come in the order (y, c), (y+1, c), (y, c+1), (y+1, c+1) and so on, so each
 pooling window is complete in two consecutive tiles.
+
+A stride-2 F(2x2) pass shorter than the fill of the next weight set (16
+cycles in INT8) leaves the array waiting for that set, so the array then
+runs at the pace of the weight sets. Every layer with an output of 9x9 or
+smaller has only such passes, and gains little over direct stride 2. For
+those layers you can choose either mode.
 
 Loop orders
 ~~~~~~~~~~~
@@ -918,6 +981,11 @@ also when IB is at most BLOCKS and the whole input would fit.
 In both cases the band's output, every output block, is stored after its last
 batch.
 
+In stride-2 F(2x2) every (output block, input block) pair is computed as four
+passes, phases 0, 1, 2 and 3 in that order, each with its own weight set and
+the whole batch. This holds in both loop orders, for every chunk, with KEEP
+set or clear, and in every strip.
+
 Column strips
 ~~~~~~~~~~~~~
 
@@ -930,7 +998,8 @@ columns start at image column ``s*ST*TW*S - P``, and it reads the halo
 columns that a band reads as halo rows, padded where they fall outside the
 image. Batches never cross a strip, and each band of a strip stores only the
 strip's output columns. Strips change no output bit. Because ST is even, a
-strip starts at an even tile column and at an even output pixel. With
+strip starts at an even tile column and at an even output pixel (output
+column ``3*s*ST`` and input column ``6*s*ST - P`` in stride-2 F(2x2)). With
 pooling and an odd OUT_W, a last strip can hold no pooled column (direct 3x3
 with OUT_W 33 and STRIP_TILES 2, for example). Such a strip is skipped,
 because it has nothing to store.
@@ -943,6 +1012,16 @@ image, columns 0 to OUT_W - 1 (PW and PH with pooling), for the channel
 blocks of the group. Every output pixel block of the layer is written to
 memory exactly once. Partial tiles, outputs of width or height one and
 channel counts that are not multiples of eight are covered by the same rule.
+
+Computation writes every pixel of its tiles into the OUT region, including
+the rows and columns of partial tiles beyond OUT_W and OUT_H, which the store
+clips. In stride-2 F(2x2) the tile at tile column tj of its strip writes the
+strip's output columns ``3*tj`` to ``3*tj + 2``. An INT8 word holds output
+pixels 2k and 2k + 1, so the third pixel of each row of a tile at an even
+tile column shares its word with the first pixel of the same row of the next
+tile. When a tile at an even tile column is the last of its row in the strip,
+its third pixel is written with an upper pixel block of any value, which the
+store clips.
 
 Layers in flight
 ~~~~~~~~~~~~~~~~
@@ -1007,6 +1086,26 @@ multiplied element by element, summed over the input channels, and the
 output transform ``A^T M A`` divided by 4 gives exactly step 1 above. INT8
 Winograd output is therefore bit-identical to INT8 direct output.
 
+Stride-2 F(2x2) in INT8 uses the F(3x3,2x2) matrices (see Winograd matrices)
+with 2G' in place of G':
+
+.. code-block:: text
+
+   B'^T = [ 1  0 -1  0 ]    2G' = [ 2  0 ]    A'^T = [ 1  1  1  0 ]
+          [ 0  1  1  0 ]          [ 1  1 ]           [ 0  1 -1  0 ]
+          [ 0 -1  1  0 ]          [ 1 -1 ]           [ 0  1  1  1 ]
+          [ 0 -1  0  1 ]          [ 0  2 ]
+
+For each phase, ``U = (2G') g_ph (2G')^T`` and ``V = B'^T d B'`` (d the
+phase tile, g_ph the sub-kernel, see Stride-2 phases) are multiplied element
+by element. For each output channel and position, M is the sum of these
+products over the input blocks, the four phases and the input lanes below
+IN_C. The 3x3 output tile ``(A'^T M A') >>> 2`` is exact and gives step 1
+above, so INT8 stride-2 F(2x2) output is bit-identical to INT8 direct
+stride-2 output, and steps 2 to 6 are unchanged. In step 2, ``wsum[o]`` still
+sums all nine raw taps. Each phase pass contributes the raw taps of its own
+phase, so the four passes of a block pair take every tap once.
+
 Accumulator bound
 ~~~~~~~~~~~~~~~~~
 
@@ -1018,9 +1117,14 @@ With ``|w|, |x| <= 128``:
   2G sums to at most 3 in magnitude; ``|V| <= 4 * 128 = 512`` (10 bits
   signed). A product is at most 589,824 (2^19.2), and 8,192 channels sum to
   at most 2^32.2.
-- The 36-bit accumulator holds 2^35, so neither overflows. Each output of
-  ``A^T M A`` sums at most 9 accumulator entries: at most 2^35.4, inside the
-  38 bits of the output transform. The division by 4 is exact.
+- Stride-2 F(2x2): ``|U| <= 128 * 2 * 2 = 512`` (11 bits signed, reached
+  with weights of -128) because each row of 2G' sums to 2 in magnitude. V
+  lies from -512 to 510 (10 bits signed). A product is at most 2^18 (20 bits
+  signed), and 8,192 channels over the four phases sum to at most 2^33.
+- The 36-bit accumulator holds 2^35, so none of these overflows. Each output
+  of ``A^T M A`` or ``A'^T M A'`` sums at most 9 accumulator entries: at most
+  2^35.4 in F(2x2) and 2^36.2 in stride-2 F(2x2), inside the 38 bits of the
+  output transform. The division by 4 is exact.
 - Step 2 can exceed 32 bits (``ZP_IN * wsum`` reaches 2^30.2 and the bias
   2^31) and saturates.
 
@@ -1046,7 +1150,11 @@ For each output pixel and output channel o the block computes:
    coefficient is nonzero are read. F(2x2) uses the exact G. F(4x4) uses G
    with its fractions replaced by their nearest FP32 values: 1/6 by
    0x3E2AAAAB, 1/12 by 0x3DAAAAAB and 1/24 by 0x3D2AAAAB (1/4 is exact). The
-   exact value then still has a finite binary expansion.
+   exact value then still has a finite binary expansion. Stride-2 F(2x2)
+   forms ``V = B'^T d B'`` of each phase tile and ``U = G' g_ph G'^T`` of
+   each sub-kernel in the same way. A forced zero of the phase tile and a
+   padding tap of the sub-kernel are each a term of value +0 wherever their
+   coefficient is nonzero.
 #. Dot products. For each position (Winograd) or tap (direct), output channel
    o takes the eight exact products ``V[i] * U[o][i]`` of its input lanes and
    sums them with one rounding, ``FSUM`` below with P = 48. Input lanes at or
@@ -1057,14 +1165,16 @@ For each output pixel and output channel o the block computes:
    product as it is, and every later pass adds it with one binary32 addition,
    ``acc = RNE32(acc + dot)``. Passes follow the loop order: input blocks in
    ascending order (chunk by chunk in the streaming order) and, within an
-   input block, taps 0 to 8. In F(4x4) each position round has its own
-   entries.
+   input block, taps 0 to 8, or phases 0 to 3 in stride-2 F(2x2). The first
+   pass into a stride-2 F(2x2) entry is thus phase 0 of the first input
+   block. In F(4x4) each position round has its own entries.
 #. Output transform. In the Winograd modes each output is ``FSUM`` with
    P = 24 of the terms ``A^T[a][i] * M[i][j] * A^T[b][j]`` whose coefficient
-   is nonzero. Every coefficient is a signed power of two, so a term is the
-   FP32 accumulator value ``M[i][j]`` with its exponent raised by k and its
-   sign changed with the coefficient, for a coefficient of plus or minus
-   2^k. In the direct modes the output is the
+   is nonzero, with A'^T in place of A^T in stride-2 F(2x2), which gives 9
+   outputs from one accumulator row. Every coefficient is a signed power of
+   two, so a term is the FP32 accumulator value ``M[i][j]`` with its
+   exponent raised by k and its sign changed with the coefficient, for a
+   coefficient of plus or minus 2^k. In the direct modes the output is the
    accumulator value.
 #. Post-processing, with y the result of step 4 and bias, scale the FP32
    values of the parameter record:
@@ -1145,6 +1255,20 @@ rounds: positions 0 to 15, 16 to 31 and 32 to 35. Each round is a pass with
 its own weight set, so a tile takes three passes per (output block, input
 block) pair.
 
+Stride-2 F(2x2) splits the input, counted from its padded origin (image row
+and column -P), into the four phases ``x_pq[i][j] = x[2*i + p][2*j + q]``, and
+each kernel into the sub-kernels g_pq of Stride-2 phases. A stride-2
+correlation with the 3x3 kernel is the sum of the four stride-1 correlations
+of x_pq with g_pq, each with a kernel of at most 2x2. Each of these is
+computed with F(3x3,2x2), three outputs from a two-tap kernel, whose
+matrices come from the points 0, +1, -1 and infinity. It uses B'^T and A'^T
+of the INT8 section and ``G' = [1 0; 1/2 1/2; 1/2 -1/2; 0 1]``. A 3x3 output
+tile takes one 4x4 phase tile of each phase. The accumulator sums the four
+phases together with the input channels, so the output transform of one
+accumulator row gives the whole tile. Position ``pos = 4*i + j`` is row i,
+column j of the 4x4 Winograd domain, as in F(2x2), and the mode uses the
+same 16 positions, accumulator rows and array groups.
+
 F(4x4) computes a batch of 16 tiles per weight set where the requirements'
 array takes 64. A tile's 36 positions take three accumulator rows, so 64
 tiles would need 2,304 accumulator entries per channel block against the
@@ -1160,8 +1284,8 @@ Accuracy
 The FP16 Winograd modes meet these bounds against a float64 direct
 convolution of the same inputs, on uniform random layers: the largest
 absolute error divided by the sum of the absolute products over the
-receptive field stays below 2^-9 for F(2x2,3x3) and below 2^-7 for
-F(4x4,3x3).
+receptive field stays below 2^-9 for F(2x2,3x3), at stride 1 and at stride
+2, and below 2^-7 for F(4x4,3x3).
 
 FP16 throughput
 ^^^^^^^^^^^^^^^
@@ -1178,6 +1302,12 @@ of format between consecutive layers the first step of the new format waits
 until the array is empty, and after FP16 steps also until the accumulator's
 FP16 updates, which take four cycles longer than INT8 ones, have finished.
 This costs about 10 cycles from INT8 to FP16 and 14 from FP16 to INT8.
+
+Stride-2 F(2x2) drains a tile in nine one-pixel beats in FP16 and in three
+beats of one three-pixel row in INT8, one beat a cycle, so a 64-tile batch
+drains in 576 or 192 cycles. Its four passes per block pair keep the array
+busy for at least 16 cycles a tile in FP16 and 4 in INT8, so stride-2 F(2x2)
+layers never wait on the drain.
 
 AXI4 master
 -----------
@@ -1212,7 +1342,9 @@ Load bursts
 ~~~~~~~~~~~
 
 A load reads, for each row of its box, the bytes that lie inside the image
-(for a weight or parameter load, its whole linear range). Every load burst
+(for a weight or parameter load, its whole linear range). The input loads of
+a stride-2 F(2x2) layer take the effective image of EW by EH pixels as the
+image (see Stride-2 phases). Every load burst
 lies inside one aligned 512-byte block of 16 beats, so it never crosses a
 4 KiB boundary, and a row that touches several blocks is read in one burst
 per block. Rows without bytes to read (pad rows above or below the image,
@@ -1463,6 +1595,8 @@ the table names it.
      - Outcome
    * - Two units on one scratchpad bank in one cycle
      - one is granted. The order is free and costs cycles, never data
+   * - Pixels of two neighbouring stride-2 F(2x2) tiles in one INT8 word of the OUT region
+     - the word is written once, with both pixels (see Output writes)
    * - A load into a region that compute, post-processing or a store still reads, in the same layer or a neighbouring band
      - the load waits (see Layers in flight)
    * - A new layer whose regions or resident tensors overlap an older layer's
