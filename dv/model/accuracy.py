@@ -16,9 +16,11 @@ import spec  # noqa: E402
 from descriptor import Descriptor  # noqa: E402
 
 # Targets of the requirements: largest error over the sum of absolute products
-TARGETS = {"f2": 2.0**-9, "f4": 2.0**-7}
+TARGETS = {"f2": 2.0**-9, "f4": 2.0**-7, "f2s2": 2.0**-9}
 CHANNELS = (1, 3, 8, 64)
-MODES = {"f2": spec.MODE_F2, "f4": spec.MODE_F4}
+
+# Mode and STRIDE2 of each row (f2s2 is stride-2 Winograd)
+MODES = {"f2": (spec.MODE_F2, 0), "f4": (spec.MODE_F4, 0), "f2s2": (spec.MODE_F2, 1)}
 
 # Model runs: more and larger layers
 MODEL_SIZE = 32
@@ -30,8 +32,8 @@ RTL_SIZE = 12
 RTL_OUT_C = 8
 
 
-def direct_reference(x, w, pad):
-    """Float64 direct convolution and the sum of absolute products, [OUT_C, H, W] each."""
+def direct_reference(x, w, pad, stride=1):
+    """Float64 direct convolution and the sum of absolute products, [OUT_C, OUT_H, OUT_W] each."""
     padded = np.pad(x, ((0, 0), (pad, pad), (pad, pad)))
     height, width = padded.shape[1] - 2, padded.shape[2] - 2
     total = np.zeros((w.shape[0], height, width))
@@ -41,14 +43,16 @@ def direct_reference(x, w, pad):
             window = padded[:, ky : ky + height, kx : kx + width]
             total += np.tensordot(w[:, :, ky, kx], window, axes=([1], [0]))
             magnitude += np.tensordot(np.abs(w[:, :, ky, kx]), np.abs(window), axes=([1], [0]))
-    return total, magnitude
+    return total[:, ::stride, ::stride], magnitude[:, ::stride, ::stride]
 
 
-def worst_ratio(out16, x16, w16, pad):
+def worst_ratio(out16, x16, w16, pad, stride=1):
     """Largest |output - reference| / sum |x * w| over the outputs of a layer."""
     x = x16.view(np.float16).astype(np.float64)
     w = w16.view(np.float16).astype(np.float64)
-    reference, magnitude = direct_reference(x, w, pad)
+    reference, magnitude = direct_reference(x, w, pad, stride)
+    if reference.shape != out16.shape:
+        raise ValueError(f"a layer gave {out16.shape} outputs against {reference.shape} in the reference")
     got = out16.view(np.float16).astype(np.float64)
     if not np.all(np.isfinite(got)):
         raise ValueError("a layer of finite inputs gave a non-finite output")
@@ -69,17 +73,17 @@ def unit_params(count):
 def model_figures():
     """Worst ratio per (mode, channels) on random layers through the model."""
     figures = {}
-    for name, mode in MODES.items():
+    for name, (mode, stride2) in MODES.items():
         for channels in CHANNELS:
             worst, outputs = 0.0, 0
             for seed in range(MODEL_SEEDS):
-                rng = np.random.default_rng(1000 * channels + 10 * mode + seed)
-                desc = Descriptor(mode=mode, fmt=1, in_w=MODEL_SIZE, in_h=MODEL_SIZE, in_c=channels, pad=1)
+                rng = np.random.default_rng(1000 * channels + 10 * mode + 5 * stride2 + seed)
+                desc = Descriptor(mode=mode, fmt=1, stride2=stride2, in_w=MODEL_SIZE, in_h=MODEL_SIZE, in_c=channels, pad=1)
                 desc.out_c = MODEL_OUT_C
                 x16 = rng.uniform(-1, 1, size=(desc.ib * 8, MODEL_SIZE, MODEL_SIZE)).astype(np.float16).view(np.uint16)
                 w16 = rng.uniform(-1, 1, size=(MODEL_OUT_C, channels, 3, 3)).astype(np.float16).view(np.uint16)
                 out = fp_layer.run_fp16(desc, x16, weight_bytes(desc, w16), unit_params(desc.ob * 8))
-                ratio, count = worst_ratio(out[:MODEL_OUT_C], x16[:channels], w16, 1)
+                ratio, count = worst_ratio(out[:MODEL_OUT_C], x16[:channels], w16, 1, desc.stride)
                 worst = max(worst, ratio)
                 outputs += count
             figures[name, channels] = (worst, outputs)
@@ -94,9 +98,11 @@ def case_name(name, channels):
 
 
 def case_data(name, channels):
+    mode, stride2 = MODES[name]
     layer = {
         "fmt": "fp16",
-        "mode": name,
+        "mode": "f4" if mode == spec.MODE_F4 else "f2",
+        "stride2": stride2,
         "in": [RTL_SIZE, RTL_SIZE, channels],
         "out_c": RTL_OUT_C,
         "pad": 1,
@@ -106,7 +112,7 @@ def case_data(name, channels):
     }
     return {
         "description": f"uniform random FP16 {name} layer with {channels} input channels for the accuracy figure",
-        "seed": 900 + channels + 100 * MODES[name],
+        "seed": 900 + channels + 100 * mode + 50 * stride2,
         "axi": [27, 8, 20, 1, 1],
         "layers": [layer],
     }
@@ -173,7 +179,7 @@ def rtl_figures(out_dir):
                         out[o, y, x] = expected[addr] | (expected[addr + 1] << 8)
             raw = generator.initial.read(desc.wgt_addr, desc.ob * desc.ib * desc.pair_bytes)
             w16 = fp_layer.split_weights(desc, raw)
-            ratio, count = worst_ratio(out, arrays["x"][: desc.in_c], w16, desc.padding)
+            ratio, count = worst_ratio(out, arrays["x"][: desc.in_c], w16, desc.padding, desc.stride)
             figures[name, channels] = (ratio, count)
             print(f"accuracy: rtl {name} {channels:2d} channels: {describe(ratio)} over {count} outputs", flush=True)
     return figures, missing
@@ -192,6 +198,8 @@ def report(model, rtl, missing):
             model_ratio = model[name, channels][0]
             rtl_ratio = rtl.get((name, channels), (None,))[0]
             rtl_text = describe(rtl_ratio) if rtl_ratio is not None else "no run"
+            if case_name(name, channels) in missing:
+                rtl_text = "failed"
             print(f"{name:6} {channels:8d} {describe(model_ratio):>10} {rtl_text:>10} {describe(target):>8}")
             if model_ratio >= target or (rtl_ratio is not None and rtl_ratio >= target):
                 failed = True

@@ -189,7 +189,14 @@ class Descriptor:
         return ceil_div(self.out_c, spec.LANES)
 
     @property
+    def winograd_s2(self):
+        """F(2x2,3x3) with STRIDE2, which runs as F(3x3,2x2) on the four polyphase components."""
+        return self.mode == spec.MODE_F2 and bool(self.stride2)
+
+    @property
     def tile(self):
+        if self.winograd_s2:
+            return 3, 3
         if self.mode == spec.MODE_F2:
             return 2, 2
         if self.mode == spec.MODE_F4:
@@ -210,6 +217,28 @@ class Descriptor:
         if self.pool and self.row_tile_mode:
             rows += rows % 2
         return rows
+
+    @property
+    def effective_w(self):
+        """Image columns that loads read; stride-2 Winograd pads past the last column a stored output reads."""
+        if self.winograd_s2:
+            return min(self.in_w, 2 * self.out_w + 1 - self.padding)
+        return self.in_w
+
+    @property
+    def effective_h(self):
+        if self.winograd_s2:
+            return min(self.in_h, 2 * self.out_h + 1 - self.padding)
+        return self.in_h
+
+    @property
+    def passes(self):
+        """Passes per (output block, input block) pair of each batch."""
+        if self.mode in (spec.MODE_DIRECT, spec.MODE_DEPTHWISE):
+            return 9
+        if self.mode == spec.MODE_F4:
+            return 3
+        return 4 if self.winograd_s2 else 1
 
     @property
     def pooled(self):
@@ -351,8 +380,7 @@ class Descriptor:
         if self.fmt != spec.FMT_INT8:
             raise ValueError("tile steps are counted for INT8 layers only")
         pairs = self.ob if self.mode == spec.MODE_DEPTHWISE else self.ob * self.ib
-        passes = 9 if self.mode in (spec.MODE_DIRECT, spec.MODE_DEPTHWISE) else 1
-        return self.tc * self.tr * pairs * passes
+        return self.tc * self.tr * pairs * self.passes
 
     def read_minimum(self):
         """Bytes and 32-byte beats that the layer must read at least.
@@ -363,11 +391,11 @@ class Descriptor:
         beat = spec.AXI_BEAT_BYTES
         pairs = self.ob if self.mode == spec.MODE_DEPTHWISE else self.ob * self.ib
         spans = [(self.wgt_addr, pairs * self.pair_bytes), (self.par_addr, self.ob * spec.LANES * spec.PAR_RECORD_BYTES)]
-        row_bytes = self.in_w * self.pixel_bytes
+        row_bytes = self.effective_w * self.pixel_bytes
         inputs = []
         if not self.src_spad:
             for block in range(self.ib):
-                for row in range(self.in_h):
+                for row in range(self.effective_h):
                     inputs.append((self.in_addr + block * self.in_plane_pitch + row * self.in_row_pitch, row_bytes))
         spans += inputs
         if self.res:
@@ -386,11 +414,11 @@ class Descriptor:
             return spec.CHECK_MODE
         if self.mode == spec.MODE_F4 and self.fmt == spec.FMT_INT8:
             return spec.CHECK_FMT_MODE
-        if self.stride2 and self.mode in (spec.MODE_F2, spec.MODE_F4, spec.MODE_MATMUL):
+        if self.stride2 and self.mode in (spec.MODE_F4, spec.MODE_MATMUL):
             return spec.CHECK_STRIDE_MODE
         if self.pad and self.mode in (spec.MODE_1X1, spec.MODE_MATMUL):
             return spec.CHECK_PAD_MODE
-        if self.pool == 3 or (self.pooled and (self.out_w < 2 or self.out_h < 2)):
+        if self.pool == 3 or (self.pooled and (self.out_w < 2 or self.out_h < 2 or self.winograd_s2)):
             return spec.CHECK_POOL
         if not (1 <= self.in_w <= spec.MAX_DIM and 1 <= self.in_h <= spec.MAX_DIM):
             return spec.CHECK_SIZE

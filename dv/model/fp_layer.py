@@ -4,6 +4,7 @@ import hashlib
 import numpy as np
 
 import fp
+import polyphase
 import spec
 
 DOT_WIDTH, DOT_GUARD = 48, 3
@@ -27,6 +28,11 @@ AT_F4 = np.array(
     [[1, 1, 1, 1, 1, 0], [0, 1, -1, 2, -2, 0], [0, 1, 1, 4, 4, 0], [0, 1, -1, 8, -8, 1]],
     dtype=np.int64,
 )
+
+# F(3x3,2x2) of stride-2 Winograd, with G' times 2
+BT_S2 = np.array([[1, 0, -1, 0], [0, 1, 1, 0], [0, -1, 1, 0], [0, -1, 0, 1]], dtype=np.int64)
+G2_S2 = np.array([[2, 0], [1, 1], [1, -1], [0, 2]], dtype=np.int64)
+AT_S2 = np.array([[1, 1, 1, 0], [0, 1, -1, 0], [0, 1, 1, 1]], dtype=np.int64)
 
 # G of F(2x2) times 2, so the kernel sum is in units of 2^-26
 G2_F2 = np.array([[2, 0, 0], [1, 1, 1], [1, -1, 1], [0, 0, 2]], dtype=np.int64)
@@ -152,7 +158,12 @@ def output_transform(mode, m):
 
     m holds [..., n, n] FP32 positions; returns [..., t, t].
     """
-    out_tile, in_tile, _, at = tile_shape(mode)
+    return output_transform_with(tile_shape(mode)[3], m)
+
+
+def output_transform_with(at, m):
+    """The output transform of output_transform for a given A^T of signed powers of two."""
+    out_tile, in_tile = at.shape
     terms = fp.split_f32(m)
     coefficient = np.einsum("ai,bj->abij", at, at).reshape(out_tile, out_tile, in_tile * in_tile)
     flat = lambda values: values.reshape(values.shape[:-2] + (1, 1, in_tile * in_tile))  # noqa: E731
@@ -296,6 +307,51 @@ def sums_winograd(desc, x16, w16):
     return out[:, : desc.out_h, : desc.out_w]
 
 
+def s2_kernel_transform(weights16, phase):
+    """U = RNE32(G' g_ph G'^T) of FP16 kernels [..., 3, 3]; padding taps of the 2x2 sub-kernel are +0."""
+    return exact_transform(polyphase.sub_kernel(weights16, phase), G2_S2, G2_S2, exponent_shift=2)
+
+
+def s2_input_transform(padded16, tiles_y, tiles_x, phase):
+    """V = RNE32(B'^T d B') of the phase tiles [C, TR, TC, 4, 4]; forced zeros are +0."""
+    return exact_transform(polyphase.phase_tiles(padded16, tiles_y, tiles_x, phase), BT_S2, BT_S2)
+
+
+def sums_winograd_s2(desc, x16, w16):
+    """Output-transformed FP32 values [OB*8, OUT_H, OUT_W] of a stride-2 Winograd layer.
+
+    Pixels at or beyond the effective image are +0. Passes run input blocks ascending and phases
+    0 to 3 within each block.
+    """
+    lanes = spec.LANES
+    tiles_y, tiles_x, rows, cols = polyphase.region_size(desc)
+    image = np.zeros_like(x16)
+    image[:, : desc.effective_h, : desc.effective_w] = x16[:, : desc.effective_h, : desc.effective_w]
+    padded = padded_input(desc, image, rows, cols)
+    weights = lane_weights(desc, w16)
+    v, u = [], []
+    for phase in range(4):
+        phase_v = s2_input_transform(padded, tiles_y, tiles_x, phase)
+        phase_v[desc.in_c :] = 0
+        phase_u = s2_kernel_transform(weights, phase)
+        phase_u[:, desc.in_c :] = 0
+        phase_u[desc.out_c :] = 0
+        v.append(phase_v)
+        u.append(phase_u)
+    out = np.zeros((desc.ob * lanes, tiles_y * 3, tiles_x * 3), dtype=np.float32)
+    for ob in range(desc.ob):
+        total = None
+        for ib in range(desc.ib):
+            for phase in range(4):
+                block_v = v[phase][ib * lanes : (ib + 1) * lanes].transpose(1, 2, 3, 4, 0)[None]
+                block_u = u[phase][ob * lanes : (ob + 1) * lanes, ib * lanes : (ib + 1) * lanes].transpose(0, 2, 3, 1)
+                total = accumulate(total, dot(block_v, block_u[:, None, None]))
+        y = output_transform_with(AT_S2, total)
+        y = y.transpose(0, 1, 3, 2, 4).reshape(lanes, tiles_y * 3, tiles_x * 3)
+        out[ob * lanes : (ob + 1) * lanes] = y
+    return out[:, : desc.out_h, : desc.out_w]
+
+
 # Post-processing and pooling
 def split_params(desc, raw):
     data = np.frombuffer(bytes(raw), dtype=np.uint8).reshape(-1, spec.PAR_RECORD_BYTES)[: desc.out_c]
@@ -364,7 +420,9 @@ def layer_sums(desc, x16, weights_raw):
     key = (shape, inputs, hashlib.sha256(bytes(weights_raw)).hexdigest())
     if key not in SUMS_CACHE:
         w16 = split_weights(desc, weights_raw)
-        if desc.mode in spec.WINOGRAD_MODES:
+        if desc.winograd_s2:
+            y = sums_winograd_s2(desc, x16, w16)
+        elif desc.mode in spec.WINOGRAD_MODES:
             y = sums_winograd(desc, x16, w16)
         else:
             y = sums_direct(desc, x16, w16)

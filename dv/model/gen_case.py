@@ -192,6 +192,7 @@ class Case:
         unit_rate = float(data.get("random_unit_rate", 0.0))
         strip_rate = float(data.get("random_strip_rate", 0.0))
         fence_rate = float(data.get("random_fence_rate", 0.0))
+        s2_rate = float(data.get("random_f2_stride2_rate", 0.0))
         source = self.probe(previous) if previous is not None else None
         while True:
             # Format and mode
@@ -211,12 +212,18 @@ class Case:
             item = {
                 "mode": mode,
                 "stride2": int(mode in ("direct", "depthwise", "1x1") and rng.random() < 0.4),
+            }
+            if mode == "f2" and s2_rate:
+                item["stride2"] = int(rng.random() < s2_rate)
+            item.update({
                 "pad": int(kernel == 3 and rng.random() < 0.6),
                 "act": str(rng.choice(["none", "relu", "relu6", "leaky"])),
                 "pool": str(rng.choice(["none", "none", "max", "avg"])),
                 "res": int(rng.random() < 0.3),
                 "stream": int(mode != "depthwise" and rng.random() < float(data.get("random_stream_rate", 0.2))),
-            }
+            })
+            if mode == "f2" and item["stride2"]:
+                item["pool"] = "none"
 
             # Shape
             if source is None:
@@ -458,6 +465,12 @@ class Case:
         if check == 0:
             out = layer.run_layer(desc, x, raw, params, res)
             below = layer.below_zero(desc, x, raw, params, res)
+            if desc.winograd_s2 and desc.fmt == spec.FMT_INT8:
+                # Hold stride-2 Winograd to direct stride 2, which INT8 must equal bit for bit
+                direct = copy.copy(desc)
+                direct.mode = spec.MODE_DIRECT
+                if not np.array_equal(out, layer.run_layer(direct, x, raw, params, res)):
+                    raise CaseError(f"layer {number}: INT8 stride-2 Winograd differs from direct stride 2")
         return desc, {"x": x, "out": out, "below_zero": below, "operands": (raw, params, res)}
 
     # FP16 layers
@@ -589,7 +602,7 @@ class Case:
         scratch = copy.copy(desc)
         scratch.pool = 0
         scratch.pad = desc.pad if desc.mode not in (spec.MODE_1X1, spec.MODE_MATMUL) else 0
-        scratch.stride2 = desc.stride2 if desc.mode not in (spec.MODE_F2, spec.MODE_F4, spec.MODE_MATMUL) else 0
+        scratch.stride2 = desc.stride2 if desc.mode not in (spec.MODE_F4, spec.MODE_MATMUL) else 0
         scratch.mode = min(desc.mode, spec.MODE_MATMUL)
         if scratch.mode == spec.MODE_DEPTHWISE and desc.in_c != desc.out_c:
             return bytes(data)
@@ -794,9 +807,9 @@ def batches(desc):
 
 def weight_sets(desc):
     """Weight sets of a layer, one per pass: each (output block, input block) pair of a batch takes one
-    pass, three in F(4x4) and nine in direct and depthwise 3x3. A pooled strip without a pooled column
-    is skipped."""
-    passes = {spec.MODE_DIRECT: 9, spec.MODE_DEPTHWISE: 9, spec.MODE_F4: 3}.get(desc.mode, 1)
+    pass, three in F(4x4), four in stride-2 Winograd and nine in direct and depthwise 3x3. A pooled strip
+    without a pooled column is skipped."""
+    passes = desc.passes
     pairs = desc.ob if desc.mode == spec.MODE_DEPTHWISE else desc.ob * desc.ib
     count = 0
     for strip, *_ in batches(desc):
@@ -815,7 +828,7 @@ def layer_cycles(desc, rd_lat, wr_lat, stretch):
     """
     fp16 = desc.fmt == spec.FMT_FP16
     step = 4 if fp16 else 1
-    passes = {spec.MODE_DIRECT: 9, spec.MODE_DEPTHWISE: 9, spec.MODE_F4: 3}.get(desc.mode, 1)
+    passes = desc.passes
     pairs = desc.ob if desc.mode == spec.MODE_DEPTHWISE else desc.ob * desc.ib
     tw, th = desc.tile
     kernel, stride, pad = desc.kernel, desc.stride, desc.padding
@@ -1632,9 +1645,12 @@ def write_figures(folder, generator):
 
 
 def twin_f2(data):
+    """The case with every direct layer in F(2x2), stride-2 layers included, except pooled stride-2 layers,
+    which stride-2 Winograd refuses."""
     twin = copy.deepcopy(data)
     for item in twin["layers"]:
-        if item.get("mode", "direct") == "direct":
+        pooled_s2 = item.get("stride2") and item.get("pool", "none") != "none"
+        if item.get("mode", "direct") == "direct" and not pooled_s2:
             item["mode"] = "f2"
             item.pop("band_rows", None)
             if "band_rows_f2" in item:

@@ -74,6 +74,16 @@ def conv_acc(desc, x, w):
     return acc
 
 
+def layer_acc(desc, x, w):
+    """Step 1 as the layer's mode computes it; stride-2 Winograd goes through its phase tiles."""
+    if desc.winograd_s2:
+        # Imported here because winograd takes pad_input from this module
+        import winograd
+
+        return winograd.s2_layer_acc(desc, x, w)
+    return conv_acc(desc, x, w)
+
+
 def weight_sums(desc, w):
     if desc.mode == spec.MODE_DEPTHWISE:
         return w.sum(axis=(1, 2))
@@ -122,7 +132,7 @@ def run_int8(desc, x, weights_raw, params_raw, res=None):
     """
     w = split_weights(desc, weights_raw)
     params = split_params(desc, params_raw)
-    acc = conv_acc(desc, x, w)
+    acc = layer_acc(desc, x, w)
     q = postprocess_int8(desc, acc, weight_sums(desc, w), params, res)
     if desc.pooled:
         q = pool_int8(desc, q)
@@ -137,7 +147,7 @@ def below_zero(desc, x, weights_raw, params_raw, res=None):
         t = fp_layer.preactivation(desc, x, weights_raw, params_raw, res)
         return int(np.count_nonzero(t < 0))
     w = split_weights(desc, weights_raw)
-    y = preactivation_int8(desc, conv_acc(desc, x, w), weight_sums(desc, w), split_params(desc, params_raw), res)
+    y = preactivation_int8(desc, layer_acc(desc, x, w), weight_sums(desc, w), split_params(desc, params_raw), res)
     return int(np.count_nonzero(y < 0))
 
 

@@ -218,6 +218,9 @@ BT_F4 = [
     [0, 4, 0, -5, 0, 1],
 ]
 AT_F4 = [[1, 1, 1, 1, 1, 0], [0, 1, -1, 2, -2, 0], [0, 1, 1, 4, 4, 0], [0, 1, -1, 8, -8, 1]]
+G_S2 = [[1, 0], [HALF, HALF], [HALF, -HALF], [0, 1]]
+BT_S2 = [[1, 0, -1, 0], [0, 1, 1, 0], [0, -1, 1, 0], [0, -1, 0, 1]]
+AT_S2 = [[1, 1, 1, 0], [0, 1, -1, 0], [0, 1, 1, 1]]
 
 
 def g_f4():
@@ -244,6 +247,71 @@ def transform(left, d, right):
     ]
 
 
+def winograd_s2(desc, x16, w16, y_out):
+    """Stride-2 Winograd sums into y_out[o][y][x]: four F(3x3,2x2) phases per input block."""
+    p = desc.padding
+    oh, ow = desc.out_h, desc.out_w
+    lanes = spec.LANES
+    width = min(desc.in_w, 2 * ow + 1 - p)
+    height = min(desc.in_h, 2 * oh + 1 - p)
+    zero = (0, 0)
+
+    def pixel(c, y, x):
+        if c >= desc.in_c or y < 0 or x < 0 or y >= height or x >= width:
+            return zero
+        return from_f16(x16[c][y][x])
+
+    def tap(o, i, ky, kx):
+        if i >= desc.in_c or ky > 2 or kx > 2:
+            return zero
+        return from_f16(w16[o][i][ky][kx])
+
+    kernels = {}
+    for o in range(desc.out_c):
+        for i in range(desc.ib * lanes):
+            for phase in range(4):
+                pr, pc = divmod(phase, 2)
+                g = [[tap(o, i, 2 * a + pr, 2 * c + pc) for c in range(2)] for a in range(2)]
+                kernels[o, i, phase] = transform(G_S2, g, G_S2)
+    for ty in range(-(-oh // 3)):
+        for tx in range(-(-ow // 3)):
+            v = {}
+            for i in range(desc.ib * lanes):
+                for phase in range(4):
+                    pr, pc = divmod(phase, 2)
+                    d = [[zero] * 4 for _ in range(4)]
+                    for a in range(4 - pr):
+                        for c in range(4 - pc):
+                            d[a][c] = pixel(i, 6 * ty - p + pr + 2 * a, 6 * tx - p + pc + 2 * c)
+                    v[i, phase] = transform(BT_S2, d, BT_S2)
+            for o in range(desc.out_c):
+                m = [[None] * 4 for _ in range(4)]
+                for r in range(4):
+                    for c in range(4):
+                        total = None
+                        for ib in range(desc.ib):
+                            for phase in range(4):
+                                lane = ib * lanes
+                                terms = [
+                                    product_term(v[lane + i, phase][r][c], kernels[o, lane + i, phase][r][c])
+                                    for i in range(lanes)
+                                ]
+                                value = fused_sum(terms, 48, 3)
+                                total = value if total is None else add32(total, value)
+                        m[r][c] = total
+                for r in range(3):
+                    for c in range(3):
+                        terms = []
+                        for i in range(4):
+                            for j in range(4):
+                                coefficient = AT_S2[r][i] * AT_S2[c][j]
+                                if coefficient:
+                                    terms.append(term_of(m[i][j], 0, coefficient < 0))
+                        yy, xx = 3 * ty + r, 3 * tx + c
+                        if yy < oh and xx < ow:
+                            y_out[o][yy][xx] = fused_sum(terms, 24, 3)
+
+
 def layer(desc, x16, w16, bias, scale, res16=None):
     """FP16 bits [OUT_C, final H, final W] of a small layer, by plain loops."""
     k, s, p = desc.kernel, desc.stride, desc.padding
@@ -263,7 +331,9 @@ def layer(desc, x16, w16, bias, scale, res16=None):
         return from_f16(w16[o][i][ky][kx])
 
     y_out = [[[None] * ow for _ in range(oh)] for _ in range(desc.out_c)]
-    if desc.mode in (spec.MODE_F2, spec.MODE_F4):
+    if desc.mode == spec.MODE_F2 and desc.stride2:
+        winograd_s2(desc, x16, w16, y_out)
+    elif desc.mode in (spec.MODE_F2, spec.MODE_F4):
         t, n = (2, 4) if desc.mode == spec.MODE_F2 else (4, 6)
         bt, at = (BT_F2, AT_F2) if desc.mode == spec.MODE_F2 else (BT_F4, AT_F4)
         g = G_F2 if desc.mode == spec.MODE_F2 else g_f4()

@@ -52,12 +52,35 @@ def test_every_case_is_registered_once():
     assert sorted(registered) == sorted(names)
 
 
+EXPECTED_TEXT = {}
+
+
 @pytest.mark.parametrize("name,data", list(all_cases()), ids=[name for name, _ in all_cases()])
 def test_generation_is_deterministic(tmp_path, name, data):
     first = generate(tmp_path / "a", name, data)
     second = generate(tmp_path / "b", name, data)
     for file in ("mem.hex", "script.txt", "expect.hex"):
         assert filecmp.cmp(os.path.join(first, file), os.path.join(second, file), shallow=False)
+    with open(os.path.join(first, "expect.hex")) as handle:
+        EXPECTED_TEXT[name] = handle.read()
+
+
+CASE_NAMES = {name for name, _ in all_cases()}
+TWINS = [(name, name + "_f2") for name, data in all_cases() if data.get("f2_twin") and name + "_f2" in CASE_NAMES]
+
+
+@pytest.mark.parametrize("direct,twin", TWINS, ids=[twin for _, twin in TWINS])
+def test_twin_expects_the_direct_bytes(tmp_path, direct, twin):
+    """An F(2x2) twin runs its INT8 layers in Winograd, stride 2 included, and must write what direct mode writes."""
+    cases = dict(all_cases())
+    assert all(item.get("fmt", "int8") == "int8" for item in cases[twin].get("layers", []))
+    texts = []
+    for name in (direct, twin):
+        if name not in EXPECTED_TEXT:
+            with open(os.path.join(generate(tmp_path, name, cases[name]), "expect.hex")) as handle:
+                EXPECTED_TEXT[name] = handle.read()
+        texts.append(EXPECTED_TEXT[name])
+    assert texts[0] and texts[0] == texts[1]
 
 
 def load_mem(folder):
@@ -96,7 +119,11 @@ SMALL = [
 @pytest.mark.parametrize("name,data", SMALL, ids=[name for name, _ in SMALL])
 def test_expected_bytes_match_plain_loops(tmp_path, name, data):
     """Decode the ring from mem.hex and script.txt alone and recompute each memory-to-memory layer."""
-    folder = generate(tmp_path, name, data)
+    CHECKED[name] = recheck_case(generate(tmp_path, name, data))
+
+
+def recheck_case(folder):
+    """Recompute the memory-to-memory layers of a case folder; returns how many were checked."""
     memory = load_mem(folder)
     expected = load_expect(folder)
     script = open(os.path.join(folder, "script.txt")).read()
@@ -135,7 +162,7 @@ def test_expected_bytes_match_plain_loops(tmp_path, name, data):
                     assert expected[addr] == value & 0xFF
         checked += 1
     assert covered == set(expected)
-    CHECKED[name] = checked
+    return checked
 
 
 CHECKED = {}
@@ -232,7 +259,10 @@ def test_postprocessing_cases_use_slope_and_residual(name, data):
 
 
 def first_beat(desc):
-    """Output pixels (rows, columns) of a layer's first post-processing beat: one F(2x2) tile or four pixels of a row."""
+    """Output pixels (rows, columns) of a layer's first post-processing beat: one F(2x2) tile, the first row of a
+    stride-2 F(2x2) tile or four pixels of a row."""
+    if desc.winograd_s2:
+        return slice(0, 1), slice(0, 3)
     if desc.mode == spec.MODE_F2:
         return slice(0, 2), slice(0, 2)
     return slice(0, 1), slice(0, 4)

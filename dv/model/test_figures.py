@@ -130,3 +130,26 @@ def test_kept_read_bound_separates_the_two_paths():
     kept = desc.read_minimum()[1]
     desc.keep = 0
     assert kept < most < desc.read_minimum()[1]
+
+
+def test_stride2_winograd_figures():
+    # 112x112x64-to-64 with PAD: 19x19 tiles of 3x3, four phase passes per pair, 92,416 busy cycles
+    s2 = layer(mode=spec.MODE_F2, stride2=1, pad=1, in_w=112, in_h=112, in_c=64, out_c=64, band_rows=2)
+    assert (s2.tc, s2.tr, s2.tile_steps()) == (19, 19, 92416)
+    direct = layer(mode=spec.MODE_DIRECT, stride2=1, pad=1, in_w=112, in_h=112, in_c=64, out_c=64)
+    assert direct.tile_steps() == 129024
+
+    # 19 tiles a row: three rows a batch of 57 tiles, the band's last row alone
+    assert [tiles for *_, tiles in gen_case.batches(s2)][:3] == [38, 38, 38]
+    six = layer(mode=spec.MODE_F2, stride2=1, pad=1, in_w=112, in_h=112, in_c=64, out_c=64, band_rows=6)
+    assert [tiles for *_, tiles in gen_case.batches(six)][:2] == [57, 57]
+    # Bands of 6, 6, 6 and 1 tile rows give 7 batches
+    assert gen_case.weight_sets(six) == 7 * 64 * 4
+
+    # PAD clear and even IN_W and IN_H: the last column and row are not read
+    cut = layer(mode=spec.MODE_F2, stride2=1, in_w=10, in_h=8, in_c=8, out_c=8)
+    cut.in_addr, cut.in_row_pitch, cut.in_plane_pitch = 0x10000, 1024, 65536
+    cut.wgt_addr, cut.par_addr = 0x40000, 0x50000
+    size, _ = cut.read_minimum()
+    assert (cut.effective_w, cut.effective_h) == (9, 7)
+    assert size == 576 + 128 + 7 * 9 * 8

@@ -200,6 +200,9 @@ LAYERS = [
     (spec.MODE_1X1, dict(in_w=4, in_h=3, in_c=11, out_c=3, res=1, fp_res_scale=0x3FC00000)),
     (spec.MODE_1X1, dict(in_w=5, in_h=5, in_c=3, out_c=2, stride2=1, act=2)),
     (spec.MODE_MATMUL, dict(in_w=6, in_h=1, in_c=17, out_c=3)),
+    (spec.MODE_F2, dict(in_w=9, in_h=8, in_c=9, out_c=2, stride2=1, pad=1, act=3, fp_leaky=0x3DCCCCCD)),
+    (spec.MODE_F2, dict(in_w=8, in_h=9, in_c=3, out_c=3, stride2=1, res=1, fp_res_scale=0x3F000000)),
+    (spec.MODE_F2, dict(in_w=4, in_h=4, in_c=2, out_c=1, stride2=1)),
 ]
 
 

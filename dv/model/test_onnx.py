@@ -25,7 +25,7 @@ def run_onnx(op, inputs, attributes, names=("x", "w", "x_zero_point")):
 
 def centred_sums(desc, x, w):
     """acc - ZP_IN * wsum, the padded window sum of w * (x - ZP_IN)."""
-    acc = layer.conv_acc(desc, x, w)
+    acc = layer.layer_acc(desc, x, w)
     return acc - desc.zp_in * layer.weight_sums(desc, w)[:, None, None]
 
 
@@ -47,6 +47,9 @@ CONV_CASES = [
     dict(mode=spec.MODE_1X1, in_w=7, in_h=6, in_c=9, out_c=5, stride2=1, zp_in=-3),
     dict(mode=spec.MODE_DEPTHWISE, in_w=8, in_h=6, in_c=13, out_c=13, pad=1, zp_in=33),
     dict(mode=spec.MODE_DEPTHWISE, in_w=9, in_h=9, in_c=8, out_c=8, stride2=1, pad=1, zp_in=-90),
+    dict(mode=spec.MODE_F2, in_w=11, in_h=9, in_c=5, out_c=6, stride2=1, pad=1, zp_in=-128),
+    dict(mode=spec.MODE_F2, in_w=12, in_h=10, in_c=19, out_c=9, stride2=1, zp_in=127),
+    dict(mode=spec.MODE_F2, in_w=3, in_h=4, in_c=1, out_c=2, stride2=1, zp_in=40),
 ]
 
 
@@ -100,6 +103,9 @@ FP16_CASES = [
     dict(mode=spec.MODE_DEPTHWISE, in_w=9, in_h=9, in_c=8, out_c=8, stride2=1, pad=1),
     dict(mode=spec.MODE_1X1, in_w=5, in_h=4, in_c=20, out_c=3),
     dict(mode=spec.MODE_1X1, in_w=7, in_h=6, in_c=9, out_c=5, stride2=1),
+    dict(mode=spec.MODE_F2, in_w=11, in_h=9, in_c=3, out_c=5, stride2=1, pad=1),
+    dict(mode=spec.MODE_F2, in_w=12, in_h=14, in_c=64, out_c=8, stride2=1),
+    dict(mode=spec.MODE_F2, in_w=9, in_h=8, in_c=1, out_c=4, stride2=1, pad=1),
 ]
 
 # Bound on |model - onnxruntime|, in units of the sum of |x * w| over the receptive field, on top of one FP16 ulp

@@ -88,6 +88,7 @@ def features(generator):
             "stream clear": not desc.stream,
             "column strips": desc.strip_tiles,
             "winograd strips": desc.strip_tiles and mode in ("f2", "f4"),
+            f"{fmt} stride-2 f2": desc.winograd_s2,
             "scratchpad chain": desc.src_spad,
             "fence": desc.fence,
             "row pitch other than 4 modulo 16": desc.in_rp % 16 != 4,

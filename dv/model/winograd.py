@@ -4,6 +4,7 @@ from fractions import Fraction
 import numpy as np
 
 from layer import pad_input
+from polyphase import phase_tiles, region_size, sub_kernel
 
 # F(2x2,3x3), G scaled by two for INT8
 BT_F2 = np.array([[1, 0, -1, 0], [0, 1, 1, 0], [0, -1, 1, 0], [0, 1, 0, -1]], dtype=np.int64)
@@ -36,6 +37,18 @@ AT_F4 = np.array(
     dtype=np.float64,
 )
 F4_POINTS = (0, 1, -1, 2, -2, None)
+
+# F(3x3,2x2) from the points 0, 1, -1 and infinity, for stride 2 on the polyphase components
+BT_S2 = np.array([[1, 0, -1, 0], [0, 1, 1, 0], [0, -1, 1, 0], [0, -1, 0, 1]], dtype=np.int64)
+G_S2_FRACTIONS = (
+    (Fraction(1), Fraction(0)),
+    (Fraction(1, 2), Fraction(1, 2)),
+    (Fraction(1, 2), Fraction(-1, 2)),
+    (Fraction(0), Fraction(1)),
+)
+G2_S2 = np.array([[2, 0], [1, 1], [1, -1], [0, 2]], dtype=np.int64)
+AT_S2 = np.array([[1, 1, 1, 0], [0, 1, -1, 0], [0, 1, 1, 1]], dtype=np.int64)
+S2_POINTS = (0, 1, -1, None)
 
 
 def f2_tile_int8(d, g):
@@ -82,3 +95,57 @@ def interpolation_rows(points):
     for point in points:
         rows.append((0, 0, 1) if point is None else (1, point, point * point))
     return rows
+
+
+def s2_tile_int8(d, g):
+    """3x3 output of one 7x7 input window d (stride 2) and a 3x3 kernel g through four F(3x3,2x2) phases."""
+    m = np.zeros((4, 4), dtype=np.int64)
+    padded = d[None].astype(np.int64)
+    for phase in range(4):
+        tile = phase_tiles(padded, 1, 1, phase)[0, 0, 0]
+        u = G2_S2 @ sub_kernel(g, phase) @ G2_S2.T
+        m += u * (BT_S2 @ tile @ BT_S2.T)
+    y4 = AT_S2 @ m @ AT_S2.T
+    assert np.all(y4 % 4 == 0), "output transform left a remainder"
+    return y4 >> 2
+
+
+def s2_layer_acc(desc, x, w):
+    """Step 1 of a stride-2 3x3 layer through INT8 F(3x3,2x2) phases: int64 [OUT_C, OUT_H, OUT_W].
+
+    Pixels at or beyond the effective image read as ZP_IN. Tiles cover whole 3x3 outputs and those
+    beyond OUT_W and OUT_H are computed and cut off.
+    """
+    tiles_y, tiles_x, rows, cols = region_size(desc)
+    image = x[: desc.in_c, : desc.effective_h, : desc.effective_w].astype(np.int64)
+    padded = pad_input(desc, image, rows, cols)
+    m = np.zeros((desc.out_c, tiles_y, tiles_x, 4, 4), dtype=np.int64)
+    for phase in range(4):
+        u = np.einsum("ak,oikl,bl->oiab", G2_S2, sub_kernel(w, phase), G2_S2)
+        v = np.einsum("ak,iyxkl,bl->iyxab", BT_S2, phase_tiles(padded, tiles_y, tiles_x, phase), BT_S2)
+        m += np.einsum("oiab,iyxab->oyxab", u, v)
+    y4 = np.einsum("pa,oyxab,qb->oypxq", AT_S2, m, AT_S2)
+    assert np.all(y4 % 4 == 0), "output transform left a remainder"
+    acc = (y4 >> 2).reshape(desc.out_c, tiles_y * 3, tiles_x * 3)
+    return acc[:, : desc.out_h, : desc.out_w]
+
+
+def s2_transform_bounds(desc, x, w):
+    """Largest |U|, |V|, |U*V|, |M| and |A'^T M A'| of an INT8 stride-2 Winograd layer."""
+    tiles_y, tiles_x, rows, cols = region_size(desc)
+    image = x[: desc.in_c, : desc.effective_h, : desc.effective_w].astype(np.int64)
+    padded = pad_input(desc, image, rows, cols)
+    m = np.zeros((desc.out_c, tiles_y, tiles_x, 4, 4), dtype=np.int64)
+    peaks = dict.fromkeys(("u", "v", "product", "m", "y"), 0)
+    for phase in range(4):
+        u = np.einsum("ak,oikl,bl->oiab", G2_S2, sub_kernel(w, phase), G2_S2)
+        v = np.einsum("ak,iyxkl,bl->iyxab", BT_S2, phase_tiles(padded, tiles_y, tiles_x, phase), BT_S2)
+        products = u[:, :, None, None] * v[None]
+        peaks["u"] = max(peaks["u"], int(np.abs(u).max()))
+        peaks["v"] = max(peaks["v"], int(np.abs(v).max()))
+        peaks["product"] = max(peaks["product"], int(np.abs(products).max()))
+        m += products.sum(axis=1)
+        peaks["m"] = max(peaks["m"], int(np.abs(m).max()))
+    y4 = np.einsum("pa,oyxab,qb->oypxq", AT_S2, m, AT_S2)
+    peaks["y"] = int(np.abs(y4).max())
+    return peaks
