@@ -32,6 +32,7 @@ module pnp_seq_check
   typedef enum logic [3:0] {
     CK_IDLE,
     CK_SIZE,
+    CK_THIRDS,
     CK_TILE,
     CK_CHUNKS,
     CK_SPLIT,
@@ -72,6 +73,7 @@ module pnp_seq_check
   // Sizes
   logic k3_r;
   logic direct_r;
+  logic s2w_r;
   logic [17:0] out_w_r;
   logic [17:0] out_h_r;
   logic [13:0] ib_r;
@@ -97,6 +99,8 @@ module pnp_seq_check
   logic [17:0] dst_w_r;
   logic [17:0] dst_words;
   logic [17:0] dst_h_r;
+  logic [DIM_W-1:0] eff_w_r;
+  logic [DIM_W-1:0] eff_h_r;
   logic [14:0] fail_r;
 
   // Products
@@ -119,6 +123,14 @@ module pnp_seq_check
   logic [DIV_W-1:0] chunk_max_r;
   blk_t chunk_big_r;
 
+  // Stride-2 F(2x2) tile counts ceil(OUT/3), one quotient bit a cycle
+  logic [DIV_W-1:0] w3_quo_r;
+  logic [DIV_W-1:0] h3_quo_r;
+  logic [1:0] w3_rem_r;
+  logic [1:0] h3_rem_r;
+  logic [2:0] w3_shift;
+  logic [2:0] h3_shift;
+
   // Batch rows by repeated addition
   logic [7:0] batch_rows_r;
   logic [8:0] batch_sum_r;
@@ -132,6 +144,8 @@ module pnp_seq_check
   logic [17:0] tile_w;
   logic [17:0] tile_h;
   logic [17:0] res_px;
+  logic [17:0] eff_w_full;
+  logic [17:0] eff_h_full;
 
   logic [EXT_W-1:0] in_off_c;
   logic [EXT_W-1:0] res_off_c;
@@ -157,12 +171,16 @@ module pnp_seq_check
 
   // Early sizes
   assign k_size = k3_r ? 18'd3 : 18'd1;
-  assign w_num  = 18'(desc_r.in_w) + (desc_r.pad ? 18'd2 : 18'd0) - k_size;
-  assign h_num  = 18'(desc_r.in_h) + (desc_r.pad ? 18'd2 : 18'd0) - k_size;
+  assign w_num = 18'(desc_r.in_w) + (desc_r.pad ? 18'd2 : 18'd0) - k_size;
+  assign h_num = 18'(desc_r.in_h) + (desc_r.pad ? 18'd2 : 18'd0) - k_size;
   assign tile_w = 18'd1 << tw_log_r;
   assign tile_h = 18'd1 << th_log_r;
-  assign h_eff  = (desc_r.post.pool != POOL_NONE) ? {out_h_r[17:1], 1'b0} : out_h_r;
-  assign res_px = stc_r << tw_log_r;
+  assign h_eff = (desc_r.post.pool != POOL_NONE) ? {out_h_r[17:1], 1'b0} : out_h_r;
+  assign res_px = s2w_r ? (stc_r << 1) + stc_r : stc_r << tw_log_r;
+
+  // Stride-2 F(2x2) loads read only the pixels that stored outputs need
+  assign eff_w_full = (out_w_r << 1) + 18'd1 - (desc_r.pad ? 18'd1 : 18'd0);
+  assign eff_h_full = (out_h_r << 1) + 18'd1 - (desc_r.pad ? 18'd1 : 18'd0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -171,6 +189,7 @@ module pnp_seq_check
       idx_r <= '0;
       k3_r <= 1'b0;
       direct_r <= 1'b0;
+      s2w_r <= 1'b0;
       out_w_r <= '0;
       out_h_r <= '0;
       ib_r <= '0;
@@ -192,6 +211,12 @@ module pnp_seq_check
       pair_words_r <= '0;
       dst_w_r <= '0;
       dst_h_r <= '0;
+      eff_w_r <= '0;
+      eff_h_r <= '0;
+      w3_quo_r <= '0;
+      h3_quo_r <= '0;
+      w3_rem_r <= '0;
+      h3_rem_r <= '0;
       fail_r <= '0;
       prod_r <= '0;
       prod_idx_r <= '0;
@@ -216,6 +241,7 @@ module pnp_seq_check
             idx_r <= i_desc_idx;
             k3_r <= i_desc.mode inside {MODE_DIRECT, MODE_WINO2, MODE_WINO4, MODE_DW};
             direct_r <= i_desc.mode inside {MODE_DIRECT, MODE_DW, MODE_CONV1, MODE_MATMUL};
+            s2w_r <= (i_desc.mode == MODE_WINO2) && i_desc.stride2;
             state_r <= CK_SIZE;
           end
         end
@@ -233,18 +259,47 @@ module pnp_seq_check
             MODE_DW: pair_words_r <= desc_r.fp16 ? 6'd5 : 6'd3;
             default: pair_words_r <= desc_r.fp16 ? 6'd36 : 6'd18;
           endcase
-          state_r <= CK_TILE;
+
+          // Dividends OUT_W + 2 and OUT_H + 2 for the stride-2 tile counts
+          w3_quo_r  <= DIV_W'((w_num >> 1) + 18'd3);
+          h3_quo_r  <= DIV_W'((h_num >> 1) + 18'd3);
+          w3_rem_r  <= '0;
+          h3_rem_r  <= '0;
+          div_cnt_r <= '0;
+          state_r   <= s2w_r ? CK_THIRDS : CK_TILE;
+        end
+
+        // Divide by three, both counts side by side
+        CK_THIRDS: begin
+          w3_quo_r  <= {w3_quo_r[DIV_W-2:0], w3_shift >= 3'd3};
+          h3_quo_r  <= {h3_quo_r[DIV_W-2:0], h3_shift >= 3'd3};
+          w3_rem_r  <= (w3_shift >= 3'd3) ? 2'(w3_shift - 3'd3) : 2'(w3_shift);
+          h3_rem_r  <= (h3_shift >= 3'd3) ? 2'(h3_shift - 3'd3) : 2'(h3_shift);
+          div_cnt_r <= div_cnt_r + 4'd1;
+          if (div_cnt_r == 4'(DIV_W - 1)) begin
+            div_cnt_r <= '0;
+            state_r   <= CK_TILE;
+          end
         end
 
         // Tiles, band and region shapes; checks 1 to 9
         CK_TILE: begin
-          tc_r <= (out_w_r + tile_w - 18'd1) >> tw_log_r;
-          tr_r <= (h_eff + tile_h - 18'd1) >> th_log_r;
-          band_in_rows_r <= (((18'(desc_r.band_rows) << th_log_r) - 18'd1) << desc_r.stride2) +
-              k_size;
-          res_rows_r <= 18'(desc_r.band_rows) << th_log_r;
-          out_rows_r <= (desc_r.post.pool != POOL_NONE) ? (18'(desc_r.band_rows) << th_log_r) >> 1 :
-              18'(desc_r.band_rows) << th_log_r;
+          tc_r <= s2w_r ? 18'(w3_quo_r) : (out_w_r + tile_w - 18'd1) >> tw_log_r;
+          tr_r <= s2w_r ? 18'(h3_quo_r) : (h_eff + tile_h - 18'd1) >> th_log_r;
+          eff_w_r <= (s2w_r && (eff_w_full < 18'(desc_r.in_w))) ? DIM_W'(eff_w_full) : desc_r.in_w;
+          eff_h_r <= (s2w_r && (eff_h_full < 18'(desc_r.in_h))) ? DIM_W'(eff_h_full) : desc_r.in_h;
+          if (s2w_r) begin
+            // Stride-2 F(2x2): 3-row tiles, 6 * BAND_ROWS + 1 input rows, never pooled
+            band_in_rows_r <= (18'(desc_r.band_rows) << 2) + (18'(desc_r.band_rows) << 1) + 18'd1;
+            res_rows_r <= (18'(desc_r.band_rows) << 1) + 18'(desc_r.band_rows);
+            out_rows_r <= (18'(desc_r.band_rows) << 1) + 18'(desc_r.band_rows);
+          end else begin
+            band_in_rows_r <= (((18'(desc_r.band_rows) << th_log_r) - 18'd1) << desc_r.stride2) +
+                k_size;
+            res_rows_r <= 18'(desc_r.band_rows) << th_log_r;
+            out_rows_r <= (desc_r.post.pool != POOL_NONE) ?
+                (18'(desc_r.band_rows) << th_log_r) >> 1 : 18'(desc_r.band_rows) << th_log_r;
+          end
           in_planes_r <= (desc_r.stream && !desc_r.keep) ?
               ((14'(desc_r.blocks) < ib_r) ? 14'(desc_r.blocks) : ib_r) :
               (desc_r.mode == MODE_DW ? 14'(desc_r.blocks) : ib_r);
@@ -255,10 +310,11 @@ module pnp_seq_check
           fail_r[4'(INV_MODE)] <= desc_r.mode_bad;
           fail_r[4'(INV_FMT_MODE)] <= (desc_r.mode == MODE_WINO4) && !desc_r.fp16;
           fail_r[4'(INV_STRIDE_MODE)] <= desc_r.stride2 &&
-              (desc_r.mode inside {MODE_WINO2, MODE_WINO4, MODE_MATMUL});
+              (desc_r.mode inside {MODE_WINO4, MODE_MATMUL});
           fail_r[4'(INV_PAD_MODE)] <= desc_r.pad && (desc_r.mode inside {MODE_CONV1, MODE_MATMUL});
           fail_r[4'(INV_POOL)] <= (desc_r.post.pool == pool_e'(2'd3)) ||
-              ((desc_r.post.pool != POOL_NONE) && ((out_w_r < 18'd2) || (out_h_r < 18'd2)));
+              ((desc_r.post.pool != POOL_NONE) &&
+               ((out_w_r < 18'd2) || (out_h_r < 18'd2) || s2w_r));
           fail_r[4'(INV_SIZE)] <= (desc_r.in_w == 0) || (desc_r.in_w > DIM_W'(DIM_MAX)) ||
               (desc_r.in_h == 0) || (desc_r.in_h > DIM_W'(DIM_MAX)) || (out_w_r == 0) ||
               (out_h_r == 0) || ((desc_r.mode == MODE_MATMUL) && (desc_r.in_h != DIM_W'(1)));
@@ -318,7 +374,8 @@ module pnp_seq_check
           out_wpr_r <= (desc_r.post.pool != POOL_NONE) ?
               (desc_r.fp16 ? res_px >> 1 : ((res_px >> 1) + 18'd1) >> 1) :
               (desc_r.fp16 ? res_px : (res_px + 18'd1) >> 1);
-          band_in_cols_r <= (((stc_r << tw_log_r) - 18'd1) << desc_r.stride2) + k_size;
+          band_in_cols_r <= s2w_r ? (stc_r << 2) + (stc_r << 1) + 18'd1 :
+              (((stc_r << tw_log_r) - 18'd1) << desc_r.stride2) + k_size;
           if (!prod_issued_r) begin
             prod_issued_r <= 1'b1;
           end else if (!mul_busy) begin
@@ -465,8 +522,10 @@ module pnp_seq_check
       .o_p(mul_p)
   );
 
-  // Restoring division step
+  // Restoring division steps
   assign div_shift = {div_rem_r, div_quo_r[DIV_W-1]};
+  assign w3_shift = {w3_rem_r, w3_quo_r[DIV_W-1]};
+  assign h3_shift = {h3_rem_r, h3_quo_r[DIV_W-1]};
 
   // Batch limits: 64 tiles, 16 in F(4x4), two rows a step with pooled pairs
   assign batch_max = (desc_r.mode == MODE_WINO4) ? 8'd16 : 8'(BATCH_MAX);
@@ -615,6 +674,7 @@ module pnp_seq_check
       cfg_r.mode <= desc_r.mode;
       cfg_r.fp16 <= desc_r.fp16;
       cfg_r.stride2 <= desc_r.stride2;
+      cfg_r.wino_s2 <= s2w_r;
       cfg_r.pad <= desc_r.pad;
       cfg_r.stream <= desc_r.stream;
       cfg_r.src_spad <= desc_r.src_spad;
@@ -640,6 +700,8 @@ module pnp_seq_check
           LANES'((9'd1 << desc_r.out_c[2:0]) - 9'd1);
       cfg_r.band_in_rows <= DIM_W'(band_in_rows_r);
       cfg_r.band_in_cols <= DIM_W'(band_in_cols_r);
+      cfg_r.eff_w <= eff_w_r;
+      cfg_r.eff_h <= eff_h_r;
       cfg_r.in_ext <= SPAD_AW'(in_off);
       cfg_r.res_ext <= SPAD_AW'(res_off);
       cfg_r.out_ext <= SPAD_AW'(out_off);
@@ -664,6 +726,16 @@ module pnp_seq_check
 
   // Handshake and result
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> (o_ok == (o_code == 0)));
+
+  // A valid stride-2 F(2x2) layer has 3x3 tiles that cover its output exactly once
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_done && o_ok && o_cfg.wino_s2 |->
+                   (15'(o_cfg.tc) * 15'd3 >= 15'(o_cfg.out_w)) &&
+                   (15'(o_cfg.tc) * 15'd3 < 15'(o_cfg.out_w) + 15'd3) &&
+                   (15'(o_cfg.tr) * 15'd3 >= 15'(o_cfg.out_h)) &&
+                   (15'(o_cfg.tr) * 15'd3 < 15'(o_cfg.out_h) + 15'd3));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_done && o_ok && o_cfg.wino_s2 |-> !o_cfg.pooled && o_cfg.stride2);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && o_ready |=> !o_ready);
 
 endmodule

@@ -114,10 +114,16 @@ module pnp_seq_comp
   logic s_last_tile;
   logic [2:0] s_tw_log;
   logic [1:0] s_th_log;
+  logic [12:0] s_out_dx;
+  logic [10:0] s_out_dy;
+  logic k_rounds;
+  logic s_rounds;
   logic [3:0] s_ky;
   logic s_next_ib;
   logic [3:0] s_next_sub;
-  logic [3:0] s_start_sub;
+  logic [3:0] s_next_tap;
+  logic [3:0] s_start_tap;
+  logic s_direct;
   logic s_chain;
   logic [3:0] s_kx;
   logic step_fire;
@@ -134,28 +140,50 @@ module pnp_seq_comp
   assign sd = i_desc[st.tag];
   assign st_buf = tbuf_buf_r[sp_r];
 
-  function automatic logic [3:0] subs_of(input mode_e mode);
+  // Passes per input block: taps, F(4x4) position rounds or stride-2 F(2x2) phases
+  function automatic logic [3:0] subs_of(input mode_e mode, input logic wino_s2);
     unique case (mode)
       MODE_DIRECT, MODE_DW: return 4'd9;
       MODE_WINO4: return 4'd3;
-      default: return 4'd1;
+      default: return wino_s2 ? 4'd4 : 4'd1;
     endcase
   endfunction
 
-  assign k_subs = subs_of(kc.mode);
-  assign s_subs = subs_of(sc.mode);
+  assign k_subs = subs_of(kc.mode, kc.wino_s2);
+  assign s_subs = subs_of(sc.mode, sc.wino_s2);
+  assign k_rounds = (kc.mode == MODE_WINO4) || kc.wino_s2;
+  assign s_rounds = (sc.mode == MODE_WINO4) || sc.wino_s2;
   assign k_last_pass = (k_ib_r + BLK_W'(1) == kt.nib) && (k_sub_r + 4'd1 == k_subs);
   assign s_last_pass = (s_ib_r + BLK_W'(1) == st.nib) && (s_sub_r + 4'd1 == s_subs);
   assign s_first_pass = (s_ib_r == 0) && (s_sub_r == 0);
   assign s_acc_start = st.acc_first && s_first_pass;
   assign s_tw_log = (sc.mode == MODE_WINO2) ? 3'd1 : ((sc.mode == MODE_WINO4) ? 3'd2 : 3'd4);
   assign s_th_log = (sc.mode == MODE_WINO2) ? 2'd1 : ((sc.mode == MODE_WINO4) ? 2'd2 : 2'd0);
+  assign s_out_dx = sc.wino_s2 ? 13'd3 : (13'd1 << s_tw_log);
+  assign s_out_dy = sc.wino_s2 ? 11'd3 : (11'd1 << s_th_log);
   assign s_next_ib = (s_sub_r + 4'd1 == s_subs);
   assign s_next_sub = s_next_ib ? 4'd0 : s_sub_r + 4'd1;
-  assign s_start_sub = (s_state_r == S_STEP) ? s_next_sub : s_sub_r;
-  assign s_ky = (sc.mode inside {MODE_DIRECT, MODE_DW}) ?
-      ((s_start_sub >= 4'd6) ? 4'd2 : ((s_start_sub >= 4'd3) ? 4'd1 : 4'd0)) : 4'd0;
-  assign s_kx = (sc.mode inside {MODE_DIRECT, MODE_DW}) ? s_start_sub - 4'd3 * s_ky : 4'd0;
+
+  // Tap of the next pass in direct modes. It is formed without the layer's pass count and
+  // masked by the mode last, because it feeds the window origin at the start of a pass.
+  assign s_next_tap = (s_sub_r == 4'd8) ? 4'd0 : s_sub_r + 4'd1;
+  assign s_start_tap = (s_state_r == S_STEP) ? s_next_tap : s_sub_r;
+  assign s_direct = sc.mode inside {MODE_DIRECT, MODE_DW};
+
+  always_comb begin
+    unique case (s_start_tap)
+      4'd1: {s_ky, s_kx} = {4'd0, 4'd1};
+      4'd2: {s_ky, s_kx} = {4'd0, 4'd2};
+      4'd3: {s_ky, s_kx} = {4'd1, 4'd0};
+      4'd4: {s_ky, s_kx} = {4'd1, 4'd1};
+      4'd5: {s_ky, s_kx} = {4'd1, 4'd2};
+      4'd6: {s_ky, s_kx} = {4'd2, 4'd0};
+      4'd7: {s_ky, s_kx} = {4'd2, 4'd1};
+      4'd8: {s_ky, s_kx} = {4'd2, 4'd2};
+      default: {s_ky, s_kx} = {4'd0, 4'd0};
+    endcase
+    if (!s_direct) {s_ky, s_kx} = '0;
+  end
 
   // Accept a started task
   assign accept = i_task_valid && o_task_ready;
@@ -166,10 +194,11 @@ module pnp_seq_comp
     o_kreq = '0;
     o_kreq.mode = kc.mode;
     o_kreq.fp16 = kc.fp16;
+    o_kreq.stride2 = kc.stride2;
     o_kreq.half = kt.wgt_half;
     o_kreq.word = k_word_r;
     o_kreq.tap = (kc.mode inside {MODE_DIRECT, MODE_DW}) ? k_sub_r : 4'd0;
-    o_kreq.round = (kc.mode == MODE_WINO4) ? k_sub_r[1:0] : 2'd0;
+    o_kreq.round = k_rounds ? k_sub_r[1:0] : 2'd0;
     o_kreq.in_mask = (kt.ib0 + k_ib_r + BLK_W'(1) == kc.ib) ? kc.in_mask_last : '1;
     o_kreq.sum_clear = kt.acc_first && (k_ib_r == 0) && (k_sub_r == 0);
     o_kreq.sum_last = kt.acc_last && k_last_pass;
@@ -235,7 +264,7 @@ module pnp_seq_comp
     o_step.mode = sc.mode;
     o_step.fp16 = sc.fp16;
     o_step.stride2 = sc.stride2;
-    o_step.round = (sc.mode == MODE_WINO4) ? s_sub_r[1:0] : 2'd0;
+    o_step.round = s_rounds ? s_sub_r[1:0] : 2'd0;
     o_step.lane_mask = (st.ib0 + s_ib_r + BLK_W'(1) == sc.ib) ? sc.in_mask_last : '1;
     o_step.plane_base = s_plane_r;
     o_step.row_pitch = sd.in_rp;
@@ -391,8 +420,8 @@ module pnp_seq_comp
               s_pair_r <= 1'b0;
               if (s_col_r + CNT_W'(1) != st.ncols) begin
                 s_col_r <= s_col_r + CNT_W'(1);
-                s_ix_r  <= s_ix_r + ((13'd1 << s_tw_log) << sc.stride2);
-                s_ox_r  <= s_ox_r + (13'd1 << s_tw_log);
+                s_ix_r  <= s_ix_r + (s_out_dx << sc.stride2);
+                s_ox_r  <= s_ox_r + s_out_dx;
                 if (sc.pool_pairs) begin
                   s_iy_r <= s_iy_r - (11'd1 << sc.stride2);
                   s_oy_r <= s_oy_r - 11'd1;
@@ -401,8 +430,8 @@ module pnp_seq_comp
                 s_col_r <= '0;
                 s_ix_r  <= s_ix0_r;
                 s_ox_r  <= s_ox0_r;
-                s_iy_r  <= s_iy_r + ((11'd1 << s_th_log) << sc.stride2);
-                s_oy_r  <= s_oy_r + (11'd1 << s_th_log);
+                s_iy_r  <= s_iy_r + (s_out_dy << sc.stride2);
+                s_oy_r  <= s_oy_r + s_out_dy;
               end
             end
             if (s_last_tile) begin
@@ -439,12 +468,12 @@ module pnp_seq_comp
         s_tile_r <= '0;
         s_col_r <= '0;
         s_pair_r <= 1'b0;
-        s_ix0_r <= 13'((13'(st.tc0) << s_tw_log) << sc.stride2) + 13'(s_kx);
-        s_ix_r <= 13'((13'(st.tc0) << s_tw_log) << sc.stride2) + 13'(s_kx);
+        s_ix0_r <= (st.out_x0 << sc.stride2) + 13'(s_kx);
+        s_ix_r <= (st.out_x0 << sc.stride2) + 13'(s_kx);
         s_iy_r <= st.in_row0 + 11'(s_ky);
-        s_ox0_r <= 13'(st.tc0) << s_tw_log;
-        s_ox_r <= 13'(st.tc0) << s_tw_log;
-        s_oy_r <= 11'(st.tr0 << s_th_log);
+        s_ox0_r <= st.out_x0;
+        s_ox_r <= st.out_x0;
+        s_oy_r <= st.out_y0;
         s_pad_r <= CNT_W'(ACC_RMW_LAT) - st.tiles;
         last_fp16_r <= sc.fp16;
       end
@@ -479,6 +508,53 @@ module pnp_seq_comp
                    step_fire && o_step.fp16 |=> !o_step_valid [* (FP_STEP_CYCLES - 1)]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
                    step_fire && (o_step.fp16 != fired_fp16_r) |-> (tasks_out_r == 0) && (flush_r == 0));
+
+  // Stride-2 F(2x2) passes of an input block run phases 0 to 3 in order, only phase 0 of the
+  // first block writes, and F(4x4) rounds stay below 3
+`ifndef SYNTHESIS
+  logic [1:0] swap_round_r;
+  logic swap_wino_s2_r;
+  logic [1:0] kreq_round_r;
+  logic kreq_wino_s2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      swap_round_r   <= 2'd3;
+      swap_wino_s2_r <= 1'b0;
+      kreq_round_r   <= 2'd3;
+      kreq_wino_s2_r <= 1'b0;
+    end else begin
+      if (step_fire && o_step.swap) begin
+        swap_round_r   <= o_step.round;
+        swap_wino_s2_r <= sc.wino_s2;
+      end
+      if (kreq_fire) begin
+        kreq_round_r   <= o_kreq.round;
+        kreq_wino_s2_r <= kc.wino_s2;
+      end
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   step_fire && o_step.swap && sc.wino_s2 |->
+                   ((o_step.round == 2'd0) ? (!swap_wino_s2_r || (swap_round_r == 2'd3)) :
+                    (swap_wino_s2_r && (swap_round_r == o_step.round - 2'd1))));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   kreq_fire && kc.wino_s2 |->
+                   ((o_kreq.round == 2'd0) ? (!kreq_wino_s2_r || (kreq_round_r == 2'd3)) :
+                    (kreq_wino_s2_r && (kreq_round_r == o_kreq.round - 2'd1))));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   o_step_valid && !o_step.idle && sc.wino_s2 && !o_step.add |->
+                   o_step.round == 2'd0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   o_kreq_valid && kc.wino_s2 |-> (o_kreq.tap == 4'd0) && (k_sub_r < 4'd4));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   o_step_valid && sc.wino_s2 |-> s_sub_r < 4'd4);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   o_step_valid && (sc.mode == MODE_WINO4) |-> o_step.round <= 2'd2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   o_kreq_valid && (kc.mode == MODE_WINO4) |-> o_kreq.round <= 2'd2);
+`endif
 
   // Steps of a buffer only after its job, and the array never runs ahead of the retire count
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

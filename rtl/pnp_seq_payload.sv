@@ -87,22 +87,44 @@ module pnp_seq_payload
   assign tw_log = (i_cfg.mode == MODE_WINO2) ? 3'd1 : ((i_cfg.mode == MODE_WINO4) ? 3'd2 : 3'd4);
   assign th_log = (i_cfg.mode == MODE_WINO2) ? 2'd1 : ((i_cfg.mode == MODE_WINO4) ? 2'd2 : 2'd0);
 
+  // Pixels of a number of tiles: 3 each in stride-2 F(2x2), else a power of two
+  function automatic tile_t px_of(input logic wino_s2, input logic [2:0] shift, input tile_t tiles);
+    return wino_s2 ? (tiles << 1) + tiles : tiles << shift;
+  endfunction
+
+  // First input row of a tile row, 6 * tiles - P in one sum for stride-2 F(2x2)
+  function automatic logic signed [DIM_W:0] in_y0_of(input logic wino_s2, input logic [1:0] shift,
+                                                     input logic stride2, input logic pad,
+                                                     input tile_t tiles);
+    logic signed [DIM_W:0] six;
+    six = ((DIM_W + 1)'(tiles) << 2) + ((DIM_W + 1)'(tiles) << 1) - (pad ? 1 : 0);
+    return wino_s2 ? six : (((DIM_W + 1)'(tiles << shift)) << stride2) - (pad ? 1 : 0);
+  endfunction
+
+  // Input rows of a number of tile rows, 6 * n + 1 in stride-2 F(2x2)
+  function automatic logic [DIM_W-1:0] in_rows_of(input logic wino_s2, input logic [1:0] shift,
+                                                  input logic stride2, input logic [DIM_W-1:0] k,
+                                                  input tile_t tiles);
+    logic [DIM_W-1:0] six;
+    six = (DIM_W'(tiles) << 2) + (DIM_W'(tiles) << 1) + DIM_W'(1);
+    return wino_s2 ? six : ((DIM_W'(tiles << shift) - DIM_W'(1)) << stride2) + k;
+  endfunction
+
   // Output rows of the band and of the batch
   tile_t band_row0;
-  tile_t bt_row0;
   tile_t store_row0;
   tile_t store_h;
   tile_t store_w;
   logic [DIM_W-1:0] store_rows_full;
   logic [DIM_W-1:0] store_rows;
 
-  assign band_row0 = i_band_tr0 << th_log;
-  assign bt_row0 = band_row0 + (i_bt_tr << th_log);
+  assign band_row0 = px_of(i_cfg.wino_s2, 3'(th_log), i_band_tr0);
   assign store_row0 = i_cfg.pooled ? band_row0 >> 1 : band_row0;
   assign store_h = i_cfg.pooled ? i_cfg.out_h >> 1 : i_cfg.out_h;
   assign store_w = i_cfg.pooled ? i_cfg.out_w >> 1 : i_cfg.out_w;
-  assign store_rows_full = i_cfg.pooled ? (DIM_W'(i_band_ntr) << th_log) >> 1 :
-      DIM_W'(i_band_ntr << th_log);
+  assign store_rows_full = i_cfg.pooled ? (DIM_W'(i_band_ntr) << th_log) >> 1 : DIM_W'(px_of(
+      i_cfg.wino_s2, 3'(th_log), i_band_ntr
+  ));
   assign store_rows = (DIM_W'(store_h - store_row0) < store_rows_full) ?
       DIM_W'(store_h - store_row0) : store_rows_full;
 
@@ -134,7 +156,7 @@ module pnp_seq_payload
       (i_ld_next ? '0 : i_band_tr0);
   assign ld_ntr = !i_ld_next ? i_band_ntr : (((i_cfg.tr - ld_tr0) < TILE_W'(i_cfg.band_rows)) ?
       (i_cfg.tr - ld_tr0) : TILE_W'(i_cfg.band_rows));
-  assign ld_row0 = ld_tr0 << th_log;
+  assign ld_row0 = px_of(i_cfg.wino_s2, 3'(th_log), ld_tr0);
   assign ld_half = i_band_half ^ i_ld_next;
   assign ld_grp_half = i_grp_half ^ ld_new_group;
   assign ld_ob0 = ld_new_strip ? '0 : (ld_new_group ? i_ob0 + i_nob : i_ob0);
@@ -155,8 +177,10 @@ module pnp_seq_payload
   logic [DIM_W-1:0] batch_in_rows;
   logic [DIM_W-1:0] band_in_rows;
 
-  assign band_in_rows  = ((DIM_W'(ld_ntr << th_log) - DIM_W'(1)) << i_cfg.stride2) + k_size;
-  assign batch_in_rows = ((DIM_W'(i_bt_nrows) << th_log) - DIM_W'(1) << i_cfg.stride2) + k_size;
+  assign band_in_rows = in_rows_of(i_cfg.wino_s2, th_log, i_cfg.stride2, k_size, ld_ntr);
+  assign batch_in_rows = in_rows_of(
+      i_cfg.wino_s2, th_log, i_cfg.stride2, k_size, TILE_W'(i_bt_nrows)
+  );
 
   always_comb begin
     load = '0;
@@ -184,12 +208,12 @@ module pnp_seq_payload
         load.ext_addr = i_cfg.stream ? i_desc.res_addr : ld_res_addr;
         load.ext_row_pitch = i_desc.res_row_pitch;
         load.ext_plane_pitch = i_desc.res_plane_pitch;
-        load.x0 = (DIM_W + 1)'(ld_strip_tc0 << tw_log);
+        load.x0 = (DIM_W + 1)'(px_of(i_cfg.wino_s2, tw_log, ld_strip_tc0));
         load.y0 = (DIM_W + 1)'(ld_row0);
         load.img_w = DIM_W'(i_cfg.out_w);
         load.img_h = DIM_W'(i_cfg.out_h);
-        load.cols = DIM_W'(ld_strip_ntc) << tw_log;
-        load.rows = DIM_W'(ld_ntr << th_log);
+        load.cols = DIM_W'(px_of(i_cfg.wino_s2, tw_log, ld_strip_ntc));
+        load.rows = DIM_W'(px_of(i_cfg.wino_s2, 3'(th_log), ld_ntr));
         load.planes = 11'(i_cfg.stream ? i_cfg.ob : i_ld_nob_held);
         load.pad_value = {2{i_desc.post.zp_res}};
         load.sp.base = i_desc.res_base[ld_half];
@@ -202,8 +226,8 @@ module pnp_seq_payload
         load.ext_row_pitch = i_desc.in_row_pitch;
         load.ext_plane_pitch = i_desc.in_plane_pitch;
         load.x0 = ld_new_strip ? i_next_in_x0 : i_in_x0;
-        load.img_w = i_desc.in_w;
-        load.img_h = i_desc.in_h;
+        load.img_w = i_cfg.eff_w;
+        load.img_h = i_cfg.eff_h;
         load.cols = ld_new_strip ? i_next_in_cols : i_in_cols;
         load.pad_value = i_cfg.fp16 ? '0 : {2{i_desc.post.zp_in}};
         load.sp.row_pitch = i_desc.in_rp;
@@ -211,14 +235,14 @@ module pnp_seq_payload
         if (i_state == T_SIN) begin
           load.slot = i_chunk_half ? SLOT_IN1 : SLOT_IN0;
           load.ext_addr = i_chunk_in_addr;
-          load.y0 = ((DIM_W + 1)'(bt_row0) << i_cfg.stride2) - (i_cfg.pad ? 1 : 0);
+          load.y0 = in_y0_of(i_cfg.wino_s2, th_log, i_cfg.stride2, i_cfg.pad, i_band_tr0 + i_bt_tr);
           load.rows = batch_in_rows;
           load.planes = 11'(i_nib);
           load.sp.base = i_desc.in_base[i_chunk_half];
         end else begin
           load.slot = ld_half ? SLOT_IN1 : SLOT_IN0;
           load.ext_addr = is_dw ? ld_in_addr : i_desc.in_addr;
-          load.y0 = ((DIM_W + 1)'(ld_row0) << i_cfg.stride2) - (i_cfg.pad ? 1 : 0);
+          load.y0 = in_y0_of(i_cfg.wino_s2, th_log, i_cfg.stride2, i_cfg.pad, ld_tr0);
           load.rows = band_in_rows;
           load.planes = 11'(is_dw ? i_ld_nob_held : i_cfg.ib);
           load.sp.base = i_desc.in_base[ld_half];
@@ -270,6 +294,8 @@ module pnp_seq_payload
     task_out.serial = i_serial;
     task_out.tr0 = i_bt_tr;
     task_out.tc0 = i_bt_tc;
+    task_out.out_x0 = 13'(px_of(i_cfg.wino_s2, tw_log, i_bt_tc));
+    task_out.out_y0 = 11'(px_of(i_cfg.wino_s2, 3'(th_log), i_bt_tr));
     task_out.tile_cols = 11'(i_strip_ntc);
     task_out.ncols = i_bt_ncols;
     task_out.nrows = i_bt_nrows;
@@ -279,18 +305,18 @@ module pnp_seq_payload
     task_out.out_half = i_band_half;
     if ((i_state == T_STASK) && i_cfg.keep) begin
       // Chunk of a kept input: the band's slot, held from its first task to its last
-      task_out.in_row0 = 11'((i_bt_tr << th_log) << i_cfg.stride2);
+      task_out.in_row0  = 11'(px_of(i_cfg.wino_s2, 3'(th_log), i_bt_tr) << i_cfg.stride2);
       task_out.in_plane = i_chunk_plane;
-      task_out.in_half = i_band_half;
+      task_out.in_half  = i_band_half;
       task_out.in_first = i_bt_first && (i_ob == 0) && i_chunk_first;
-      task_out.in_last = i_bt_last && i_last_ob_layer && i_last_chunk;
+      task_out.in_last  = i_bt_last && i_last_ob_layer && i_last_chunk;
     end else if (i_state == T_STASK) begin
       // Chunk with input rows of its own
-      task_out.in_row0 = '0;
+      task_out.in_row0  = '0;
       task_out.in_plane = i_desc.in_base[i_chunk_half];
-      task_out.in_half = i_chunk_half;
+      task_out.in_half  = i_chunk_half;
       task_out.in_first = 1'b1;
-      task_out.in_last = 1'b1;
+      task_out.in_last  = 1'b1;
     end
     if (i_state == T_STASK) begin
       task_out.ib0 = i_ib0;
@@ -311,7 +337,7 @@ module pnp_seq_payload
       task_out.par_last = 1'b1;
       task_out.out_last = i_bt_last && i_last_ob_layer;
     end else begin
-      task_out.in_row0 = 11'((i_bt_tr << th_log) << i_cfg.stride2);
+      task_out.in_row0 = 11'(px_of(i_cfg.wino_s2, 3'(th_log), i_bt_tr) << i_cfg.stride2);
       task_out.in_plane = is_dw ? i_dw_plane : i_desc.in_base[i_band_half];
       task_out.ib0 = is_dw ? i_ob : '0;
       task_out.nib = is_dw ? BLK_W'(1) : i_cfg.ib;

@@ -58,19 +58,34 @@ module pnp_seq_strip
 
   assign tw_log = (i_cfg.mode == MODE_WINO2) ? 3'd1 : ((i_cfg.mode == MODE_WINO4) ? 3'd2 : 3'd4);
   assign k_size = (i_cfg.mode inside {MODE_CONV1, MODE_MATMUL}) ? DIM_W'(1) : DIM_W'(3);
-  assign store_w = i_cfg.pooled ? i_cfg.out_w >> 1 : i_cfg.out_w;
-  assign store_cols_full = i_cfg.pooled ? (ntc_r << tw_log) >> 1 : ntc_r << tw_log;
-  assign next_store_col0 = i_cfg.pooled ? (next_tc0_r << tw_log) >> 1 : next_tc0_r << tw_log;
-
-  // Input columns of a strip carry the halo of its outer tiles
-  function automatic logic signed [DIM_W:0] in_x0_of(input logic [2:0] tw, input logic stride2,
-                                                     input logic pad, input tile_t tc0);
-    return (((DIM_W + 1)'(tc0) << tw) << stride2) - (pad ? 1 : 0);
+  // Output columns of a number of tile columns: 3 each in stride-2 F(2x2), else a power of two
+  function automatic tile_t cols_of(input logic [2:0] tw, input logic wino_s2, input tile_t tiles);
+    return wino_s2 ? (tiles << 1) + tiles : tiles << tw;
   endfunction
 
-  function automatic logic [DIM_W-1:0] in_cols_of(input logic [2:0] tw, input logic stride2,
-                                                  input logic [DIM_W-1:0] k, input tile_t ntc);
-    return (((DIM_W'(ntc) << tw) - DIM_W'(1)) << stride2) + k;
+  assign store_w = i_cfg.pooled ? i_cfg.out_w >> 1 : i_cfg.out_w;
+  assign store_cols_full = i_cfg.pooled ? cols_of(
+      tw_log, i_cfg.wino_s2, ntc_r
+  ) >> 1 : cols_of(
+      tw_log, i_cfg.wino_s2, ntc_r
+  );
+  assign next_store_col0 = i_cfg.pooled ? cols_of(
+      tw_log, i_cfg.wino_s2, next_tc0_r
+  ) >> 1 : cols_of(
+      tw_log, i_cfg.wino_s2, next_tc0_r
+  );
+
+  // Input columns of a strip carry the halo of its outer tiles
+  function automatic logic signed [DIM_W:0] in_x0_of(input logic [2:0] tw, input logic wino_s2,
+                                                     input logic stride2, input logic pad,
+                                                     input tile_t tc0);
+    return ((DIM_W + 1)'(cols_of(tw, wino_s2, tc0)) << stride2) - (pad ? 1 : 0);
+  endfunction
+
+  function automatic logic [DIM_W-1:0] in_cols_of(input logic [2:0] tw, input logic wino_s2,
+                                                  input logic stride2, input logic [DIM_W-1:0] k,
+                                                  input tile_t ntc);
+    return ((DIM_W'(cols_of(tw, wino_s2, ntc)) - DIM_W'(1)) << stride2) + k;
   endfunction
 
   // Whole tile rows per batch of a narrower last strip, by repeated addition
@@ -120,20 +135,24 @@ module pnp_seq_strip
           end
           first_r <= 1'b0;
           next_tc0_r <= tc0_r + i_cfg.strip_tc;
-          in_x0_r <= in_x0_of(tw_log, i_cfg.stride2, i_cfg.pad, tc0_r);
-          store_col0_r <= i_cfg.pooled ? (tc0_r << tw_log) >> 1 : tc0_r << tw_log;
+          in_x0_r <= in_x0_of(tw_log, i_cfg.wino_s2, i_cfg.stride2, i_cfg.pad, tc0_r);
+          store_col0_r <= i_cfg.pooled ? cols_of(
+              tw_log, i_cfg.wino_s2, tc0_r
+          ) >> 1 : cols_of(
+              tw_log, i_cfg.wino_s2, tc0_r
+          );
         end
         2'd1: begin
           next_ntc_r <= ((i_cfg.tc - next_tc0_r) < i_cfg.strip_tc) ? (i_cfg.tc - next_tc0_r) :
               i_cfg.strip_tc;
           last_r <= (next_tc0_r >= i_cfg.tc) || (next_store_col0 >= store_w);
-          in_cols_r <= in_cols_of(tw_log, i_cfg.stride2, k_size, ntc_r);
-          next_in_x0_r <= in_x0_of(tw_log, i_cfg.stride2, i_cfg.pad, next_tc0_r);
+          in_cols_r <= in_cols_of(tw_log, i_cfg.wino_s2, i_cfg.stride2, k_size, ntc_r);
+          next_in_x0_r <= in_x0_of(tw_log, i_cfg.wino_s2, i_cfg.stride2, i_cfg.pad, next_tc0_r);
           store_cols_r <= ((store_w - store_col0_r) < store_cols_full) ?
               (store_w - store_col0_r) : store_cols_full;
         end
         2'd2: begin
-          next_in_cols_r <= in_cols_of(tw_log, i_cfg.stride2, k_size, next_ntc_r);
+          next_in_cols_r <= in_cols_of(tw_log, i_cfg.wino_s2, i_cfg.stride2, k_size, next_ntc_r);
         end
         default: begin
           if (!rows_done) begin

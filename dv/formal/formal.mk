@@ -19,10 +19,12 @@ FORMAL_SHAPE_stream := -G SHAPE_MODE=0 -G SHAPE_IN_C=16 -G SHAPE_OUT_C=16 -G SHA
 	-G SHAPE_KEEP=1
 FORMAL_SHAPE_chunk := -G SHAPE_MODE=0 -G SHAPE_IN_C=16 -G SHAPE_OUT_C=16 -G SHAPE_RES=0 -G SHAPE_STREAM=1 \
 	-G SHAPE_KEEP=0
+FORMAL_SHAPE_s2w := -G SHAPE_MODE=1 -G SHAPE_IN_C=16 -G SHAPE_OUT_C=8 -G SHAPE_RES=1 -G SHAPE_STREAM=0 \
+	-G SHAPE_STRIDE2=1
 FORMAL_UNTIL_start := u_dut.tiler_start
 FORMAL_UNTIL_mid := u_dut.cq_pop
 FORMAL_UNTIL_late := job_done_valid
-FORMAL_PREFIXES := wino_start wino_mid wino_late stream_start chunk_start
+FORMAL_PREFIXES := wino_start wino_mid wino_late stream_start chunk_start s2w_start s2w_mid
 
 FORMAL_TASKS := cmd:ring2 cmd:ring4 cmd:cover4 cmd:progress2 cmd:progress4 \
 	seq_sb:own seq_sb:cover \
@@ -50,6 +52,6 @@ $(FORMAL_OUT)/prefix/%.stamp: formal-rtl
 	touch $@
 
 formal: formal-rtl $(FORMAL_OUT)/prefix/wino.stamp $(FORMAL_OUT)/prefix/stream.stamp \
-	$(FORMAL_OUT)/prefix/chunk.stamp
+	$(FORMAL_OUT)/prefix/chunk.stamp $(FORMAL_OUT)/prefix/s2w.stamp
 	$(PYTHON) dv/formal/run_formal.py --out $(FORMAL_OUT) $(if $(FORMAL_JOBS),--jobs $(FORMAL_JOBS)) \
 	  $(foreach t,$(FORMAL_TASKS),$(FORMAL_OUT)/$(subst :,.sby:,$(t)))

@@ -23,7 +23,8 @@ module pnp_seq_formal
     parameter bit SHAPE_PAD = 1'b1,
     parameter bit SHAPE_RES = 1'b1,
     parameter bit SHAPE_STREAM = 1'b0,
-    parameter bit SHAPE_KEEP = 1'b0
+    parameter bit SHAPE_KEEP = 1'b0,
+    parameter bit SHAPE_STRIDE2 = 1'b0
 ) (
     input logic  i_clk,
     input logic  i_rst_n,
@@ -477,7 +478,8 @@ module pnp_seq_formal
       .PAD(SHAPE_PAD),
       .RES(SHAPE_RES),
       .STREAM(SHAPE_STREAM),
-      .KEEP(SHAPE_KEEP)
+      .KEEP(SHAPE_KEEP),
+      .STRIDE2(SHAPE_STRIDE2)
   ) u_shape (
       .o_desc(shape_desc)
   );
@@ -491,9 +493,11 @@ module pnp_seq_formal
     assume (!offer_r || !i_desc_valid || (i_desc == offer_desc_r));
     assume (!i_desc_valid || (!abort_r && !drop_r && !clear_r));
 
-    // Small INT8 layers in three modes, regions placed apart
+    // Small INT8 layers in three modes, regions placed apart. Only the fixed layer of a
+    // prefix may be stride-2 F(2x2), so the free descriptors of every proof stay as they were.
     assume (i_desc.mode inside {MODE_DIRECT, MODE_WINO2, MODE_CONV1});
-    assume (!i_desc.fp16 && !i_desc.stride2 && !i_desc.src_spad && !i_desc.dst_spad);
+    assume (!i_desc.fp16 && !i_desc.src_spad && !i_desc.dst_spad);
+    assume (!i_desc.stride2 || ((PREFIX != 0) && SHAPE_STRIDE2 && (i_desc.mode == MODE_WINO2)));
     assume (!i_desc.pad || (i_desc.mode != MODE_CONV1));
     assume (i_desc.in_w >= 1 && i_desc.in_w <= 6 && i_desc.in_h >= 1 && i_desc.in_h <= 3);
     assume (i_desc.in_c >= 1 && i_desc.in_c <= 16 && i_desc.out_c >= 1 && i_desc.out_c <= 16);

@@ -4,6 +4,8 @@ wino_mid safety_task wino_mid_trace
 wino_late safety_task wino_late_trace
 stream_start safety_task stream_start_trace
 chunk_start safety_task chunk_start_trace
+s2w_start safety_task s2w_start_trace
+s2w_mid safety_task s2w_mid_trace
 wino_late_progress progress_task wino_late_trace
 wino_cover_early cover_task early wino_start_trace
 wino_cover_late cover_task late wino_late_trace
@@ -34,6 +36,8 @@ wino_mid_trace: sim -q -zinit -r wino_mid.yw -w
 wino_late_trace: sim -q -zinit -r wino_late.yw -w
 stream_start_trace: sim -q -zinit -r stream_start.yw -w
 chunk_start_trace: sim -q -zinit -r chunk_start.yw -w
+s2w_start_trace: sim -q -zinit -r s2w_start.yw -w
+s2w_mid_trace: sim -q -zinit -r s2w_mid.yw -w
 
 [files]
 @FORMAL_OUT@/rtl/pnp_pkg.sv
@@ -56,3 +60,5 @@ wino_mid_trace: @FORMAL_OUT@/prefix/wino_mid.yw
 wino_late_trace: @FORMAL_OUT@/prefix/wino_late.yw
 stream_start_trace: @FORMAL_OUT@/prefix/stream_start.yw
 chunk_start_trace: @FORMAL_OUT@/prefix/chunk_start.yw
+s2w_start_trace: @FORMAL_OUT@/prefix/s2w_start.yw
+s2w_mid_trace: @FORMAL_OUT@/prefix/s2w_mid.yw

@@ -43,6 +43,7 @@ module pnp_seq_tb;
   // Sizes derived from the specification
   typedef struct {
     int k, s, p, tw, th, out_w, out_h, ib, ob, tc, tr, pw, ph, pair_bytes, taps, direct;
+    int s2w, ew, eh;
     int band_in_rows, band_in_cols, need_h;
     int stc, tc_run, batch_max;
   } geo_t;
@@ -65,6 +66,9 @@ module pnp_seq_tb;
 
   // Drop, abort and reset tests with room for a kept input
   int keep_room;
+
+  // Random layers that include stride-2 F(2x2)
+  int random_s2;
 
 
   // Device ports
@@ -205,10 +209,15 @@ module pnp_seq_tb;
     g.k = (sh.mode == MODE_CONV1 || sh.mode == MODE_MATMUL) ? 1 : 3;
     g.s = sh.s2 ? 2 : 1;
     g.p = sh.pad;
-    g.tw = g.direct ? 16 : (sh.mode == MODE_WINO2 ? 2 : 4);
-    g.th = g.direct ? 1 : (sh.mode == MODE_WINO2 ? 2 : 4);
+    g.s2w = (sh.mode == MODE_WINO2 && sh.s2 != 0);
+    g.tw = g.direct ? 16 : (sh.mode == MODE_WINO2 ? (g.s2w ? 3 : 2) : 4);
+    g.th = g.direct ? 1 : (sh.mode == MODE_WINO2 ? (g.s2w ? 3 : 2) : 4);
     g.out_w = (sh.in_w + 2 * g.p - g.k) / g.s + 1;
     g.out_h = (sh.in_h + 2 * g.p - g.k) / g.s + 1;
+
+    // Stride-2 F(2x2) loads the pixels that stored outputs read, no more
+    g.ew = g.s2w ? min2(sh.in_w, 2 * g.out_w + 1 - g.p) : sh.in_w;
+    g.eh = g.s2w ? min2(sh.in_h, 2 * g.out_h + 1 - g.p) : sh.in_h;
     g.ib = (sh.in_c + 7) / 8;
     g.ob = (sh.out_c + 7) / 8;
     g.pw = g.out_w / 2;
@@ -221,7 +230,9 @@ module pnp_seq_tb;
     else if (sh.mode == MODE_DW) g.pair_bytes = 96;
     else g.pair_bytes = 576;
     if (sh.fp16) g.pair_bytes = (sh.mode == MODE_DW) ? 160 : 2 * g.pair_bytes;
-    g.taps = (sh.mode == MODE_DIRECT || sh.mode == MODE_DW) ? 9 : (sh.mode == MODE_WINO4 ? 3 : 1);
+    // Passes per input block: taps, F(4x4) position rounds or stride-2 phases
+    g.taps = (sh.mode == MODE_DIRECT || sh.mode == MODE_DW) ? 9 :
+        (sh.mode == MODE_WINO4 ? 3 : (g.s2w ? 4 : 1));
     g.band_in_rows = (sh.band_rows * g.th - 1) * g.s + g.k;
 
     // Regions hold one column strip
@@ -1074,7 +1085,11 @@ module pnp_seq_tb;
         cur_ob = pair / g.ib;
         cur_ib = pair % g.ib;
       end
-      cur_tap = (sh.mode == MODE_WINO4) ? cur_kreq.round : cur_kreq.tap;
+      cur_tap = (sh.mode == MODE_WINO4 || g.s2w) ? cur_kreq.round : cur_kreq.tap;
+      if (g.s2w && (cur_kreq.tap != 0 || st.round != cur_kreq.round))
+        fail("stride-2 phase of the step and its weight set differ, or a tap is set");
+      if (st.stride2 != sh.s2 || cur_kreq.stride2 != sh.s2 || cur_kreq.mode != mode_e'(sh.mode))
+        fail("step or request mode");
       if (acc[st.buffer].ob < 0) acc[st.buffer].ob = cur_ob;
       if (acc[st.buffer].ob != cur_ob) fail("output block changes inside an accumulation");
       if (cur_ob != acc[st.buffer].job.out_plane + (runs_stream(
@@ -1114,6 +1129,12 @@ module pnp_seq_tb;
           fail("window off the stride");
         x = (img_x + g.p - kx) / g.s;
         y = (img_y + g.p - ky) / g.s;
+      end else if (g.s2w) begin
+        // Input origin 6 * tile, output origin 3 * tile
+        if ((img_x + g.p) % 6 != 0 || (img_y + g.p) % 6 != 0)
+          fail("stride-2 phase tile off its 6-pixel grid");
+        x = (img_x + g.p) / 2;
+        y = (img_y + g.p) / 2;
       end else begin
         x = img_x + g.p;
         y = img_y + g.p;
@@ -1141,8 +1162,8 @@ module pnp_seq_tb;
       end
       begin
         int reach_x, reach_y;
-        reach_x = g.direct ? 15 * g.s : (sh.mode == MODE_WINO2 ? 3 : 5);
-        reach_y = g.direct ? 0 : (sh.mode == MODE_WINO2 ? 3 : 5);
+        reach_x = g.direct ? 15 * g.s : (g.s2w ? 6 : (sh.mode == MODE_WINO2 ? 3 : 5));
+        reach_y = g.direct ? 0 : (g.s2w ? 6 : (sh.mode == MODE_WINO2 ? 3 : 5));
         if (int'(st.ix) + reach_x >= int'(il.cols) || int'(st.iy) + reach_y >= int'(il.rows))
           fail("window reaches past the loaded band");
       end
@@ -1214,7 +1235,9 @@ module pnp_seq_tb;
       default: begin
         if (t.slot == SLOT_IN0 || t.slot == SLOT_IN1) begin
           half = (t.slot == SLOT_IN1);
-          if (t.img_w != sh.in_w || t.img_h != sh.in_h) fail("input image size");
+          if (t.img_w != g.ew || t.img_h != g.eh)
+            fail($sformatf(
+                 "input image size %0dx%0d, expected %0dx%0d", t.img_w, t.img_h, g.ew, g.eh));
           if (!sh.fp16 && t.pad_value[7:0] != d.post.zp_in) fail("input padding value");
           if (t.spad_ext != sh.src_spad) fail("input source flag");
           if (t.sp.base != d.in_base[half] || t.sp.row_pitch != d.in_rp ||
@@ -1250,7 +1273,7 @@ module pnp_seq_tb;
     d = desc_tab[j.desc_idx];
     mask = (ob == g.ob - 1 && sh.out_c % 8 != 0) ? 8'((1 << (sh.out_c % 8)) - 1) : 8'hFF;
     if (j.out_mask != mask) fail("job output mask");
-    if (j.mode != mode_e'(sh.mode)) fail("job mode");
+    if (j.mode != mode_e'(sh.mode) || j.stride2 != sh.s2) fail("job mode");
     if (j.pool_pairs != (sh.pool != 0 && g.direct)) fail("job pooling pairs");
     if (j.out_region.base != d.out_base[j.out_half] || j.out_region.row_pitch != d.out_rp)
       fail("job output region");
@@ -1968,14 +1991,15 @@ module pnp_seq_tb;
     desc_t d;
     int idx;
     base_shape = mk(MODE_DIRECT, 8, 4, 8, 8, 1, 0, 2, 1);
-    for (int n = 1; n <= 17; n++) begin
+    for (int n = 1; n <= 21; n++) begin
       shape_t sh;
       sh = base_shape;
       unique case (n)
         1: sh.mode = 6;
         2: sh.mode = MODE_WINO4;
+        // STRIDE2 with matrix multiply, and below with FP16 F(4x4)
         3: begin
-          sh.mode = MODE_WINO2;
+          sh.mode = MODE_MATMUL;
           sh.s2   = 1;
         end
         4: sh.mode = MODE_CONV1;
@@ -2012,6 +2036,28 @@ module pnp_seq_tb;
           sh = mk(MODE_DIRECT, 4, 1, 128, 64, 1, 0, 1, 8);
           sh.fp16 = 1;
         end
+        18: begin
+          sh = mk(MODE_WINO4, 18, 10, 8, 8, 1, 1, 1, 1);
+          sh.fp16 = 1;
+        end
+        // Pooling with stride-2 F(2x2), max and average
+        19: begin
+          sh = mk(MODE_WINO2, 14, 14, 8, 8, 1, 1, 2, 1);
+          sh.pool = 1;
+        end
+        20: begin
+          sh = mk(MODE_WINO2, 9, 12, 8, 8, 0, 1, 1, 1);
+          sh.pool = 2;
+          sh.fp16 = 1;
+        end
+        // Stride-2 F(2x2) regions, sized from 6 * BAND_ROWS + 1 rows and 6 * ST + 1 columns,
+        // ending one word past the scratchpad
+        21: begin
+          sh = mk(MODE_WINO2, 41, 20, 16, 16, 1, 1, 2, 1);
+          sh.strip = 4;
+          sh.res = 1;
+          sh.region_start = 65536 - region_words(sh) + 1;
+        end
         default: ;
       endcase
       d = desc_of(sh, sh.region_start);
@@ -2027,7 +2073,13 @@ module pnp_seq_tb;
         int want;
         t0 = cycle;
         while (!inval_valid && cycle < t0 + 2000) @(posedge clk);
-        want = (n == 15 || n == 16) ? int'(INV_REGION_FIT) : ((n == 17) ? int'(INV_GROUP_FIT) : n);
+        unique case (n)
+          15, 16, 21: want = int'(INV_REGION_FIT);
+          17: want = int'(INV_GROUP_FIT);
+          18: want = int'(INV_STRIDE_MODE);
+          19, 20: want = int'(INV_POOL);
+          default: want = n;
+        endcase
         if (!inval_valid) fail($sformatf("case %0d: check %0d not reported", n, want));
         else if (inval_code != inval_e'(want) || inval_idx != idx)
           fail($sformatf("case %0d: check %0d reported as %0d", n, want, inval_code));
@@ -2230,6 +2282,7 @@ module pnp_seq_tb;
       sh.fp16 = (sh.mode == MODE_WINO4) ? 1 : (($urandom % 4) == 0);
       sh.s2 = (sh.mode == MODE_DIRECT || sh.mode == MODE_DW || sh.mode == MODE_CONV1) ?
           ($urandom % 3 == 0) : 0;
+      if (random_s2 && sh.mode == MODE_WINO2) sh.s2 = ($urandom % 3 != 0);
       sh.pad = (sh.mode == MODE_CONV1 || sh.mode == MODE_MATMUL) ? 0 : ($urandom % 4 != 0);
       sh.in_w = 1 + $urandom % (($urandom % 5 == 0) ? 300 : 40);
       sh.in_h = (sh.mode == MODE_MATMUL) ? 1 : 1 + $urandom % 14;
@@ -2245,6 +2298,7 @@ module pnp_seq_tb;
       // KEEP in a streaming layer needs room for IB planes
       if (sh.keep && runs_stream(sh)) sh.in_room = 1;
       sh.pool = (g.out_w >= 2 && g.out_h >= 2 && $urandom % 3 == 0) ? 1 + $urandom % 2 : 0;
+      if (g.s2w) sh.pool = 0;
       sh.band_rows = 1 + $urandom % 4;
       if (sh.pool != 0 && g.direct && sh.band_rows % 2 == 1) sh.band_rows++;
       sh.strip = ($urandom % 3 == 0) ? 2 * (1 + $urandom % 5) : 0;
@@ -2268,6 +2322,62 @@ module pnp_seq_tb;
           sh.in_h, sh.in_c, sh.out_c, sh.band_rows, sh.blocks, sh.strip);
       l.push_back(sh);
     end
+    run_layers(l);
+  endtask
+
+  // Stride-2 F(2x2): partial tiles, the effective image, row segments, both loop orders,
+  // chunks, KEEP, strips, residual, FP16 and passes shorter than the read-modify-write
+  task automatic test_wino_s2();
+    shape_t l  [$];
+    shape_t sh;
+    l.push_back(mk(MODE_WINO2, 20, 14, 13, 16, 1, 1, 2, 2));
+    l.push_back(mk(MODE_WINO2, 4, 4, 8, 8, 0, 1, 1, 1));
+    l.push_back(mk(MODE_WINO2, 14, 10, 8, 8, 0, 1, 1, 1));
+    l.push_back(mk(MODE_WINO2, 15, 9, 8, 8, 1, 1, 2, 1));
+    l.push_back(mk(MODE_WINO2, 16, 16, 8, 8, 1, 1, 1, 1));
+    l.push_back(mk(MODE_WINO2, 1, 1, 3, 8, 1, 1, 1, 1));
+    l.push_back(mk(MODE_WINO2, 6, 6, 16, 8, 0, 1, 1, 1));
+    l.push_back(mk(MODE_WINO2, 12, 12, 16, 24, 1, 1, 1, 2));
+
+    // More than 64 tiles in a row: segments of 64 and 6
+    l.push_back(mk(MODE_WINO2, 420, 6, 8, 8, 1, 1, 1, 1));
+
+    // Streaming order with chunks of 2, 2 and 1 blocks
+    sh = mk(MODE_WINO2, 18, 12, 40, 16, 1, 1, 2, 2);
+    sh.stream = 1;
+    l.push_back(sh);
+
+    // Kept input with residual
+    sh = mk(MODE_WINO2, 18, 12, 24, 16, 1, 1, 1, 1);
+    sh.stream = 1;
+    sh.keep = 1;
+    sh.in_room = 1;
+    sh.res = 1;
+    l.push_back(sh);
+
+    // Strips of 6, 6 and 5 tile columns with residual, and strips in the streaming order
+    sh = mk(MODE_WINO2, 100, 8, 8, 16, 1, 1, 1, 1);
+    sh.strip = 6;
+    sh.res = 1;
+    l.push_back(sh);
+    sh = mk(MODE_WINO2, 60, 7, 20, 8, 0, 1, 2, 1);
+    sh.strip = 4;
+    sh.stream = 1;
+    l.push_back(sh);
+
+    // FP16, and a stride-2 direct layer between stride-2 F(2x2) layers
+    sh = mk(MODE_WINO2, 22, 9, 16, 16, 1, 1, 1, 2);
+    sh.fp16 = 1;
+    l.push_back(sh);
+    l.push_back(mk(MODE_DIRECT, 22, 9, 16, 16, 1, 1, 1, 2));
+    l.push_back(mk(MODE_WINO2, 9, 13, 8, 8, 1, 1, 1, 1));
+
+    // Regions with strips and residual that end exactly at the last scratchpad word
+    sh = mk(MODE_WINO2, 41, 20, 16, 16, 1, 1, 2, 1);
+    sh.strip = 4;
+    sh.res = 1;
+    sh.region_start = 65536 - region_words(sh);
+    l.push_back(sh);
     run_layers(l);
   endtask
 
@@ -2434,6 +2544,7 @@ module pnp_seq_tb;
     quick = $test$plusargs("quick");
     fp_strip = $test$plusargs("fp_strip");
     keep_room = $test$plusargs("keep");
+    random_s2 = $test$plusargs("s2w");
     if (!$value$plusargs("test=%s", name)) name = "shapes";
     rst_n = 1'b0;
     abort = 1'b0;
@@ -2480,6 +2591,7 @@ module pnp_seq_tb;
       "drop_open": test_drop(0, 1);
       "abort_open": test_drop(1, 1);
       "wino4": test_wino4();
+      "wino_s2": test_wino_s2();
       "strip": test_strip();
       "fp16": test_fp16();
       "format": test_format();
