@@ -53,13 +53,19 @@ module pnp_itx_fetch
   step_t row_step_r;
   spad_addr_t row_base_r;
   logic row_advance;
+  logic head_phase;
   spad_addr_t head_base;
+  logic [15:0] head_span;
+  logic [15:0] row_span_r;
 
   // Window slots of the step leaving the row stage
   logic row_wino2;
   logic row_wino4;
+  logic row_phase;
   logic row_wide;
   col_t row_col;
+  col_t row_word;
+  port_mask_t row_forced;
   logic [4:0] row_words;
   logic [4:0] row_group;
   beat_t row_beats;
@@ -72,6 +78,7 @@ module pnp_itx_fetch
   mode_e key_mode_r;
   logic key_fp16_r;
   logic key_stride2_r;
+  logic [1:0] key_round_r;
   spad_addr_t key_plane_r;
   logic [15:0] key_pitch_r;
   logic [10:0] key_iy_r;
@@ -177,8 +184,11 @@ module pnp_itx_fetch
     end
   end
 
-  // Compute the first row address
-  assign head_base = head.plane_base + spad_addr_t'(head.iy * head.row_pitch);
+  // Compute the first row address. Stride-2 F(2x2) starts at row iy + p and steps two rows.
+  assign head_phase = (head.mode == MODE_WINO2) & head.stride2;
+  assign head_base = head.plane_base + spad_addr_t'(head.iy * head.row_pitch) +
+      ((head_phase & head.round[1]) ? spad_addr_t'(head.row_pitch) : '0);
+  assign head_span = head_phase ? head.row_pitch << 1 : head.row_pitch;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -196,22 +206,37 @@ module pnp_itx_fetch
     if (fifo_pop) begin
       row_step_r <= head;
       row_base_r <= head_base;
+      row_span_r <= head_span;
     end
   end
 
-  // Window shape. INT8 words hold two pixels, FP16 words one.
+  // Window shape. INT8 words hold two pixels, FP16 words one. A stride-2 F(2x2) phase
+  // tile counts its columns in pairs of pixels, so that its 3-column step is a shift of
+  // three slots in both formats, and an FP16 slot b reads word ix + q + 2b.
   assign row_wino2 = (row_step_r.mode == MODE_WINO2);
   assign row_wino4 = (row_step_r.mode == MODE_WINO4);
-  assign row_wide  = row_step_r.fp16 & row_step_r.stride2 & ~row_wino2 & ~row_wino4;
-  assign row_col   = row_step_r.fp16 ? col_t'(row_step_r.ix) : col_t'(row_step_r.ix >> 1);
+  assign row_phase = row_wino2 & row_step_r.stride2;
+  assign row_wide = row_step_r.fp16 & row_step_r.stride2 & ~row_wino2 & ~row_wino4;
+  assign row_col = (row_step_r.fp16 & ~row_phase) ? col_t'(row_step_r.ix) :
+      col_t'(row_step_r.ix >> 1);
+  assign row_word = (row_step_r.fp16 & row_phase) ? {row_col[COL_W-2:0], row_step_r.round[0]} :
+      row_col;
   assign row_beats = (row_wino4 & ~row_step_r.idle) ? beat_t'(WIN_BEATS) : beat_t'(1);
+
+  // Leave out the phase tile's last row when p = 1 and its last column when q = 1
+  always_comb begin
+    for (int j = 0; j < PORTS; j++) begin
+      row_forced[j] = row_phase & ((row_step_r.round[1] & (j / 4 == 3)) |
+                                   (row_step_r.round[0] & (j % 4 == 3)));
+    end
+  end
 
   always_comb begin
     if (row_wino4) begin
       row_words = 5'd6;
       row_group = 5'd8;
     end else if (row_wino2) begin
-      row_words = row_step_r.fp16 ? 5'd4 : 5'd2 + 5'(row_step_r.ix[0]);
+      row_words = (row_step_r.fp16 || row_phase) ? 5'd4 : 5'd2 + 5'(row_step_r.ix[0]);
       row_group = 5'd4;
     end else begin
       row_words = (row_step_r.fp16 || row_step_r.stride2) ? 5'd16 : 5'd8 + 5'(row_step_r.ix[0]);
@@ -222,8 +247,8 @@ module pnp_itx_fetch
   // Offsets of the rows in the first beat
   always_comb begin
     row_offset[0] = '0;
-    row_offset[1] = spad_addr_t'(row_step_r.row_pitch);
-    row_offset[2] = spad_addr_t'(row_step_r.row_pitch) << 1;
+    row_offset[1] = spad_addr_t'(row_span_r);
+    row_offset[2] = spad_addr_t'(row_span_r) << 1;
     row_offset[3] = row_offset[2] + row_offset[1];
   end
 
@@ -236,7 +261,7 @@ module pnp_itx_fetch
         if (row_wino4) begin
           row_need[b][j] = ~row_step_r.idle & (5'(j % 8) < row_words);
         end else if (row_wino2) begin
-          row_need[b][j] = ~row_step_r.idle & (b == 0) & (5'(j % 4) < row_words);
+          row_need[b][j] = ~row_step_r.idle & (b == 0) & (5'(j % 4) < row_words) & ~row_forced[j];
         end else begin
           row_need[b][j] = ~row_step_r.idle & (b == 0) & (5'(j) < row_words);
         end
@@ -245,7 +270,8 @@ module pnp_itx_fetch
         row_addr[j] = row_base_r + row_offset[2*(j/8)] + spad_addr_t'(row_col) +
             spad_addr_t'(j % 8);
       end else if (row_wino2) begin
-        row_addr[j] = row_base_r + row_offset[j/4] + spad_addr_t'(row_col) + spad_addr_t'(j % 4);
+        row_addr[j] = row_base_r + row_offset[j/4] + spad_addr_t'(row_word) +
+            ((row_step_r.fp16 & row_phase) ? spad_addr_t'(2 * (j % 4)) : spad_addr_t'(j % 4));
       end else begin
         row_addr[j] = row_base_r + spad_addr_t'(row_col) +
             (row_wide ? spad_addr_t'(2 * j) : spad_addr_t'(j));
@@ -260,7 +286,8 @@ module pnp_itx_fetch
       (row_step_r.mode == key_mode_r) & (row_step_r.fp16 == key_fp16_r) &
       (row_step_r.stride2 == key_stride2_r) & (row_step_r.plane_base == key_plane_r) &
       (row_step_r.row_pitch == key_pitch_r) & (row_step_r.iy == key_iy_r) &
-      (row_col >= key_col_r) & (row_col_shift < col_t'(PORTS));
+      (~row_phase | (row_step_r.round == key_round_r)) & (row_col >= key_col_r) &
+      (row_col_shift < col_t'(PORTS));
 
   always_comb begin
     for (int b = 0; b < WIN_BEATS; b++) begin
@@ -301,6 +328,7 @@ module pnp_itx_fetch
       key_mode_r <= row_step_r.mode;
       key_fp16_r <= row_step_r.fp16;
       key_stride2_r <= row_step_r.stride2;
+      key_round_r <= row_step_r.round;
       key_plane_r <= row_step_r.plane_base;
       key_pitch_r <= row_step_r.row_pitch;
       key_iy_r <= row_step_r.iy;
@@ -522,10 +550,15 @@ module pnp_itx_fetch
     return 19'(spad_addr_t'(addr - first)) >= span;
   endfunction
 
-  function automatic logic [2:0] rows_of(mode_e mode);
+  function automatic logic [2:0] rows_of(mode_e mode, logic stride2);
     if (mode == MODE_WINO4) return 3'd6;
-    if (mode == MODE_WINO2) return 3'd4;
+    if (mode == MODE_WINO2) return stride2 ? 3'd7 : 3'd4;
     return 3'd1;
+  endfunction
+
+  // Slot j of a stride-2 F(2x2) phase tile that holds a forced zero
+  function automatic logic forced_slot(mode_e mode, logic stride2, logic [1:0] round, int j);
+    return mode == MODE_WINO2 && stride2 && ((round[1] && j / 4 == 3) || (round[0] && j % 4 == 3));
   endfunction
 
   // Check that the ready register follows the buffer
@@ -545,16 +578,25 @@ module pnp_itx_fetch
   a_step_held :
   assert property (p_step_held);
 
-  // Take only the modes the window maps, and F(4x4) only in FP16
+  // Take only the modes the window maps, F(4x4) only in FP16 and stride 2 in no Winograd
+  // mode but F(2x2)
   property p_supported_step;
     @(posedge i_clk) disable iff (!i_rst_n)
     fifo_push && !i_step.idle |-> i_step.mode inside {MODE_DIRECT, MODE_WINO2, MODE_WINO4,
                                                       MODE_DW, MODE_CONV1, MODE_MATMUL} &&
-        (i_step.mode != MODE_WINO4 || i_step.fp16) &&
-        (!i_step.stride2 || !(i_step.mode inside {MODE_WINO2, MODE_WINO4}));
+        (i_step.mode != MODE_WINO4 || i_step.fp16) && (!i_step.stride2 || i_step.mode != MODE_WINO4);
   endproperty
   a_supported_step :
   assert property (p_supported_step);
+
+  // Start stride-2 F(2x2) tiles on an even column, so that phase q reads the pixels of
+  // parity q from each INT8 word
+  property p_phase_origin;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    fifo_push && !i_step.idle && i_step.mode == MODE_WINO2 && i_step.stride2 |-> !i_step.ix[0];
+  endproperty
+  a_phase_origin :
+  assert property (p_phase_origin);
 
   // Keep the formats apart in the pipeline
   property p_format_apart;
@@ -614,13 +656,22 @@ module pnp_itx_fetch
           req_step_r.row_pitch,
           req_step_r.iy,
           rows_of(
-              req_step_r.mode
+              req_step_r.mode, req_step_r.stride2
           ),
           o_sp_addr[j]
       );
     endproperty
     a_inside_rows :
     assert property (p_inside_rows);
+
+    // Never read the forced zeros of a phase tile
+    property p_forced_unread;
+      @(posedge i_clk) disable iff (!i_rst_n) o_sp_valid[j] |-> !forced_slot(
+          req_step_r.mode, req_step_r.stride2, req_step_r.round, j
+      );
+    endproperty
+    a_forced_unread :
+    assert property (p_forced_unread);
   end
 `endif
 

@@ -25,6 +25,7 @@ module pnp_itx_fp
   typedef logic [GROUPS-1:0][31:0] lane_values_t;
 
   // Lane serializer: a copy of the window, moved down by a pair of lanes each cycle
+  logic [ITX_PORTS-1:0] forced;
   logic ser_busy_r;
   logic [PAIR_W-1:0] ser_pair_r;
   step_t ser_step_r;
@@ -80,13 +81,22 @@ module pnp_itx_fp
     end
   end
 
+  // Load +0 into the forced zeros of a phase tile: its last row when p = 1 and its last
+  // column when q = 1, which the line buffer leaves unread
+  always_comb begin
+    for (int j = 0; j < ITX_PORTS; j++) begin
+      forced[j] = (i_step.mode == MODE_WINO2) & i_step.stride2 &
+          ((i_step.round[1] & (j / 4 == 3)) | (i_step.round[0] & (j % 4 == 3)));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       ser_step_r <= i_step;
       for (int n = 0; n < LANES; n++) begin
         for (int b = 0; b < WIN_BEATS; b++) begin
           for (int j = 0; j < ITX_PORTS; j++) begin
-            ser_r[n][b][j] <= i_window[b][j][n*HALF_W+:HALF_W];
+            ser_r[n][b][j] <= (b == 0 && forced[j]) ? '0 : i_window[b][j][n*HALF_W+:HALF_W];
           end
         end
       end
@@ -104,6 +114,7 @@ module pnp_itx_fp
         .i_pixels(enter_pixels[n]),
         .i_wino2(enter_step.mode == MODE_WINO2),
         .i_wino4(enter_step.mode == MODE_WINO4),
+        .i_stride2(enter_step.stride2),
         .i_round(enter_step.round),
         .o_value(lane_value[n])
     );
@@ -198,6 +209,18 @@ module pnp_itx_fp
   endproperty
   a_fp16_only :
   assert property (p_fp16_only);
+
+  // Feed +0 at every forced zero of a phase tile in both lanes
+  for (genvar j = 0; j < ITX_PORTS; j++) begin : g_forced_checks
+    property p_forced_zero;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      enter_valid && enter_step.mode == MODE_WINO2 && enter_step.stride2 &&
+          ((enter_step.round[1] && j / 4 == 3) || (enter_step.round[0] && j % 4 == 3)) |->
+          enter_pixels[0][0][j] == '0 && enter_pixels[1][0][j] == '0;
+    endproperty
+    a_forced_zero :
+    assert property (p_forced_zero);
+  end
 `endif
 
 endmodule

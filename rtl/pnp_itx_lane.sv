@@ -8,6 +8,7 @@ module pnp_itx_lane
     input logic [WIN_BEATS-1:0][ITX_PORTS-1:0][15:0] i_pixels,
     input logic i_wino2,
     input logic i_wino4,
+    input logic i_stride2,
     input logic [1:0] i_round,
     output logic [GROUPS-1:0][31:0] o_value
 );
@@ -135,6 +136,7 @@ module pnp_itx_lane
   terms_t [WIN_BEATS-1:0][ITX_PORTS-1:0] xt_r;
   logic s1_wino2_r;
   logic s1_wino4_r;
+  logic s1_phase_r;
   logic [1:0] s1_round_r;
 
   // Column stage
@@ -159,6 +161,7 @@ module pnp_itx_lane
   terms_t [SEL_ROWS-1:0][N4-1:0] tt_r;
   logic s2_wino2_r;
   logic s2_wino4_r;
+  logic s2_phase_r;
   logic [1:0] s2_round_r;
 
   // Row stage
@@ -178,6 +181,8 @@ module pnp_itx_lane
   terms_t [GROUPS-1:0] vt_nxt;
   fix_v_t [GROUPS-1:0] v_r;
   terms_t [GROUPS-1:0] vt_r;
+  logic s3_phase_r;
+  logic [GROUPS-1:0] negate;
 
   // Magnitude stage
   logic [GROUPS-1:0][MAG_W-1:0] mag_nxt;
@@ -197,6 +202,7 @@ module pnp_itx_lane
     end
     s1_wino2_r <= i_wino2;
     s1_wino4_r <= i_wino4;
+    s1_phase_r <= i_wino2 & i_stride2;
     s1_round_r <= i_round;
   end
 
@@ -292,6 +298,7 @@ module pnp_itx_lane
     tt_r <= tt_nxt;
     s2_wino2_r <= s1_wino2_r;
     s2_wino4_r <= s1_wino4_r;
+    s2_phase_r <= s1_phase_r;
     s2_round_r <= s1_round_r;
   end
 
@@ -353,8 +360,18 @@ module pnp_itx_lane
   end
 
   always_ff @(posedge i_clk) begin
-    v_r  <= v_nxt;
+    v_r <= v_nxt;
     vt_r <= vt_nxt;
+    s3_phase_r <= s2_phase_r;
+  end
+
+  // Negate a phase tile's positions where exactly one of i, j is 3, because B'^T is B^T
+  // with its last row negated. Rounding is symmetric and the special terms are negated
+  // with the value, which leaves the column and row stages as they are.
+  always_comb begin
+    for (int p = 0; p < GROUPS; p++) begin
+      negate[p] = s3_phase_r & ((p / N2 == N2 - 1) != (p % N2 == N2 - 1));
+    end
   end
 
   // Take the magnitude and count its leading zeros
@@ -374,9 +391,9 @@ module pnp_itx_lane
     mag_r <= mag_nxt;
     lz_r  <= lz_nxt;
     for (int p = 0; p < GROUPS; p++) begin
-      sign_r[p] <= v_r[p][FIX_V_W-1];
+      sign_r[p] <= v_r[p][FIX_V_W-1] ^ negate[p];
+      mt_r[p]   <= negate[p] ? terms_neg(vt_r[p]) : vt_r[p];
     end
-    mt_r <= vt_r;
   end
 
   // Rounds here because pnp_fp_norm would move the zero count of the stage before into this one

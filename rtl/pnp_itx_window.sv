@@ -22,7 +22,9 @@ module pnp_itx_window
   typedef logic signed [PIXEL_W-1:0] pixel_t;
 
   logic wino;
+  logic phase;
   logic parity;
+  logic [GROUPS-1:0] forced;
   pixel_t [GROUPS-1:0][LANES-1:0] pixels;
   elem_t [GROUPS-1:0][LANES-1:0] rows_done;
   elem_t [GROUPS-1:0][LANES-1:0] transformed;
@@ -32,14 +34,27 @@ module pnp_itx_window
   elem_t [GROUPS-1:0][LANES-1:0] v_data_r;
 
   assign wino   = (i_step.mode == MODE_WINO2);
-  assign parity = i_step.ix[0];
+  assign phase  = wino & i_step.stride2;
+  assign parity = phase ? i_step.round[0] : i_step.ix[0];
 
-  // Pick each group's pixel and clear the masked lanes
+  // Hold the last row of a phase tile at zero when p = 1, and its last column when q = 1
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      forced[g] = phase & ((i_step.round[1] & (g / WINO_SIZE == WINO_SIZE - 1)) |
+                           (i_step.round[0] & (g % WINO_SIZE == WINO_SIZE - 1)));
+    end
+  end
+
+  // Pick each group's pixel and clear the masked lanes. A phase tile takes slot g and the
+  // pixel of its own parity.
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       logic [  SLOT_W:0] offset;
       logic [SLOT_W-1:0] slot;
-      if (wino) begin
+      if (phase) begin
+        offset = (SLOT_W + 1)'(parity);
+        slot   = SLOT_W'(g);
+      end else if (wino) begin
         offset = (SLOT_W + 1)'(g % WINO_SIZE) + (SLOT_W + 1)'(parity);
         slot   = SLOT_W'((g / WINO_SIZE) * WINO_SIZE) + SLOT_W'(offset >> 1);
       end else if (i_step.stride2) begin
@@ -50,12 +65,14 @@ module pnp_itx_window
         slot   = SLOT_W'(offset >> 1);
       end
       for (int i = 0; i < LANES; i++) begin
-        pixels[g][i] = i_step.lane_mask[i] ? i_window[slot][offset[0]*HALF_W+i*PIXEL_W+:PIXEL_W] : '0;
+        pixels[g][i] = (i_step.lane_mask[i] && !forced[g]) ?
+            i_window[slot][offset[0]*HALF_W+i*PIXEL_W+:PIXEL_W] : '0;
       end
     end
   end
 
-  // Transform the 4x4 tile: rows of B^T d first, then columns of (B^T d) B
+  // Transform the 4x4 tile: rows of B^T d first, then columns of (B^T d) B. A phase tile
+  // takes the last row of B^T negated.
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
       for (int c = 0; c < WINO_SIZE; c++) begin
@@ -65,14 +82,17 @@ module pnp_itx_window
             elem_t'(pixels[2*WINO_SIZE+c][i]);
         rows_done[2*WINO_SIZE+c][i] = elem_t'(pixels[2*WINO_SIZE+c][i]) -
             elem_t'(pixels[1*WINO_SIZE+c][i]);
-        rows_done[3*WINO_SIZE+c][i] = elem_t'(pixels[1*WINO_SIZE+c][i]) -
-            elem_t'(pixels[3*WINO_SIZE+c][i]);
+        rows_done[3*WINO_SIZE+c][i] = phase ?
+            elem_t'(pixels[3*WINO_SIZE+c][i]) - elem_t'(pixels[1*WINO_SIZE+c][i]) :
+            elem_t'(pixels[1*WINO_SIZE+c][i]) - elem_t'(pixels[3*WINO_SIZE+c][i]);
       end
       for (int r = 0; r < WINO_SIZE; r++) begin
         transformed[r*WINO_SIZE+0][i] = rows_done[r*WINO_SIZE+0][i] - rows_done[r*WINO_SIZE+2][i];
         transformed[r*WINO_SIZE+1][i] = rows_done[r*WINO_SIZE+1][i] + rows_done[r*WINO_SIZE+2][i];
         transformed[r*WINO_SIZE+2][i] = rows_done[r*WINO_SIZE+2][i] - rows_done[r*WINO_SIZE+1][i];
-        transformed[r*WINO_SIZE+3][i] = rows_done[r*WINO_SIZE+1][i] - rows_done[r*WINO_SIZE+3][i];
+        transformed[r*WINO_SIZE+3][i] = phase ?
+            rows_done[r*WINO_SIZE+3][i] - rows_done[r*WINO_SIZE+1][i] :
+            rows_done[r*WINO_SIZE+1][i] - rows_done[r*WINO_SIZE+3][i];
       end
     end
   end
@@ -125,6 +145,18 @@ module pnp_itx_window
   endproperty
   a_int8_only :
   assert property (p_int8_only);
+
+  // Hold every forced position of a phase tile at zero in every lane
+  for (genvar g = 0; g < GROUPS; g++) begin : g_forced_checks
+    property p_forced_zero;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_step.mode == MODE_WINO2 && i_step.stride2 &&
+          ((i_step.round[1] && g / WINO_SIZE == 3) || (i_step.round[0] && g % WINO_SIZE == 3))
+          |-> pixels[g] == '0;
+    endproperty
+    a_forced_zero :
+    assert property (p_forced_zero);
+  end
 `endif
 
 endmodule

@@ -26,6 +26,10 @@ BT4 = (
     (0, 4, 0, -5, 0, 1),
 )
 BT2 = ((1, 0, -1, 0), (0, 1, 1, 0), (0, -1, 1, 0), (0, 1, 0, -1))
+# Stride-2 F(2x2): B'^T of F(3x3,2x2), points 0, +1, -1 and infinity
+BT2P = ((1, 0, -1, 0), (0, 1, 1, 0), (0, -1, 1, 0), (0, -1, 0, 1))
+# A phase tile entry that is not read: a term of value +0 wherever its coefficient is nonzero
+FORCED = None
 
 MODE = {"direct": 0, "wino2": 1, "wino4": 2, "dw": 3, "conv1": 4, "matmul": 5}
 LANES = 8
@@ -75,9 +79,21 @@ def rne32(value):
 
 
 def exact_sum(terms):
-    """Sum of (coefficient, FP16 bits) terms with the specification's special rules."""
-    values = [(c, half_value(b)) for c, b in terms if c != 0]
-    negative = [(c < 0) != bool(v[1]) if v[0] != "nan" else False for c, v in values]
+    """Sum of (coefficient, FP16 bits) terms with the specification's special rules.
+
+    FORCED in place of the bits is a term of value +0, whatever its coefficient's sign."""
+    values = []
+    negative = []
+    for c, b in terms:
+        if c == 0:
+            continue
+        if b is FORCED:
+            values.append((c, ("fin", 0, Fraction(0))))
+            negative.append(False)
+            continue
+        v = half_value(b)
+        values.append((c, v))
+        negative.append(v[0] != "nan" and (c < 0) != bool(v[1]))
     if any(v[0] == "nan" for _, v in values):
         return QNAN32
     pos_inf = any(v[0] == "inf" and not n for (_, v), n in zip(values, negative))
@@ -111,10 +127,11 @@ def transform(kind, tile, round_):
             i, j = divmod(position, 6)
             terms = [(BT4[i][k] * BT4[j][l], tile[k][l]) for k in range(6) for l in range(6)]
             out.append(exact_sum(terms))
-    elif kind == "wino2":
+    elif kind in ("wino2", "phase"):
+        bt = BT2P if kind == "phase" else BT2
         for group in range(GROUPS):
             i, j = divmod(group, 4)
-            terms = [(BT2[i][k] * BT2[j][l], tile[k][l]) for k in range(4) for l in range(4)]
+            terms = [(bt[i][k] * bt[j][l], tile[k][l]) for k in range(4) for l in range(4)]
             out.append(exact_sum(terms))
     else:
         for group in range(GROUPS):
@@ -159,10 +176,20 @@ class Case:
                     pitch=pitch, ix=ix, iy=iy, swap=swap, last=0, idle=idle, v=None)
         if not idle:
             size = {"wino4": 6, "wino2": 4}.get(mode, 1)
+            phased = mode == "wino2" and stride2
+            p, q = divmod(round_, 2)
             lanes = []
             for lane in range(LANES):
                 if not (mask >> lane) & 1:
                     lanes.append([0] * GROUPS)
+                    continue
+                if phased:
+                    # Rows iy + p + 2a, columns ix + q + 2b; last row (p = 1) and column (q = 1)
+                    # forced
+                    tile = [[FORCED if (p and a == 3) or (q and b == 3) else
+                             self.pixel(plane + (iy + p + 2 * a) * pitch + ix + q + 2 * b, lane)
+                             for b in range(4)] for a in range(4)]
+                    lanes.append(transform("phase", tile, round_))
                     continue
                 if size > 1:
                     tile = [[self.pixel(plane + (iy + k) * pitch + ix + l, lane)
@@ -182,6 +209,8 @@ class Case:
         for p in range(planes):
             if mode == "wino4":
                 passes += [(p, 0, r) for r in range(3)]
+            elif mode == "wino2" and stride2:
+                passes += [(p, 0, phase) for phase in range(4)]
             else:
                 passes += [(p, t, 0) for t in taps]
         for p, tap, round_ in passes:
@@ -189,6 +218,8 @@ class Case:
             for n, (tr, tc) in enumerate(tiles):
                 if mode == "wino4":
                     ix, iy = 4 * tc, 4 * tr
+                elif mode == "wino2" and stride2:
+                    ix, iy = 6 * tc, 6 * tr
                 elif mode == "wino2":
                     ix, iy = 2 * tc, 2 * tr
                 else:
@@ -215,6 +246,8 @@ class Case:
             start_col = rng.randint(0, 2 if mode in ("wino2", "wino4") else 1)
         if mode == "wino4":
             width, rows = 4 * (start_col + tile_cols) + 2, 4 * tile_rows + 2
+        elif mode == "wino2" and stride2:
+            width, rows = 6 * (start_col + tile_cols) + 1, 6 * tile_rows + 1
         elif mode == "wino2":
             width, rows = 2 * (start_col + tile_cols) + 2, 2 * tile_rows + 2
         else:
@@ -222,7 +255,7 @@ class Case:
             rows = stride * tile_rows + 2
         pitch = width + rng.randint(0, 9)
         if conflict_free or rng.random() < 0.5:
-            pitch = pitch - pitch % 16 + 20
+            pitch = pitch - pitch % 16 + (18 if mode == "wino2" and stride2 else 20)
         planes = rng.randint(1, 2)
         plane_pitch = rows * pitch + rng.randint(0, 5)
         self.region(base, rows, pitch, width, special_pct, planes, plane_pitch)
@@ -360,6 +393,124 @@ def case_special(folder):
     case.write(folder)
 
 
+def case_wino2_s2(folder):
+    """Stride-2 F(2x2) phase tiles: random regions, pitches of 2 modulo 16 and others."""
+    case = Case("fp16_wino2_s2", 16)
+    base = 60
+    for n in range(6):
+        base = case.random_task("wino2", 1, 3, base, conflict_free=(n % 3 == 0))
+    # A row of tiles that starts in the strip's middle, single-tile rows, and a single tile
+    # whose four passes read the same columns
+    base = case.random_task("wino2", 1, 3, base, tile_cols=5, tile_rows=2, start_col=2)
+    base = case.random_task("wino2", 1, 3, base, tile_cols=1, tile_rows=2, start_col=0)
+    case.random_task("wino2", 1, 3, base, tile_cols=1, tile_rows=1, start_col=1)
+    case.write(folder)
+
+
+def case_special_s2(folder):
+    """Directed stride-2 F(2x2) phase tiles, one 7x7 input block each.
+
+    Pixel (p + 2a, q + 2b) of a block belongs to phase 2p + q alone, so each fill gives
+    every phase its own values. Row 7 and column 7, where the forced zeros of p = 1 and
+    q = 1 would be read, hold NaN."""
+    case = Case("fp16_special_s2", 17)
+    blocks = []
+
+    def put_block(base, pitch, fill):
+        for r in range(8):
+            for c in range(8):
+                if r == 7 or c == 7:
+                    case.mem[base + r * pitch + c] = [0x7E00] * LANES
+                    continue
+                p, a = r % 2, r // 2
+                q, b = c % 2, c // 2
+                case.mem[base + r * pitch + c] = [fill(lane, p, q, a, b) for lane in range(LANES)]
+        blocks.append((base, pitch))
+
+    # Largest finite inputs with the signs of one position's coefficients
+    def largest(lane, p, q, a, b):
+        i, j = divmod((5 * lane + 3 * (2 * p + q)) % GROUPS, 4)
+        return (0x8000 if BT2P[i][a] * BT2P[j][b] < 0 else 0) | MAX16
+
+    # Subnormals and tiny normals, exact in sum
+    def tiny(lane, p, q, a, b):
+        return case.rng.choice([0x0001, 0x8001, 0x03FF, 0x83FF, 0x0400, 0x8400, 0x0200])
+
+    # One infinity, both infinities, NaN at a corner and at an entry read by one row only
+    def with_inf(lane, p, q, a, b):
+        if lane == 0 and (a, b) == (1, 2):
+            return 0x7C00
+        if lane == 1 and (a, b) in ((1, 1), (2, 2)):
+            return 0x7C00 if a == 1 else 0xFC00
+        if lane == 2 and (a, b) == (0, 0):
+            return 0x7E00
+        if lane == 3 and (a, b) == (2, 2):
+            return 0xFE01
+        if lane == 4 and (a, b) == (0, 1):
+            return 0x7E00
+        if lane == 5 and (a, b) == (3, 0):
+            return 0xFC00
+        if lane == 6 and (a, b) == (2, 3):
+            return 0x7C00
+        return case.finite()
+
+    # Zeros signed so that every term of one position is -0; a forced zero there gives +0
+    def zero_target(offset):
+        def fill(lane, p, q, a, b):
+            i, j = divmod((lane + offset) % GROUPS, 4)
+            coefficient = BT2P[i][a] * BT2P[j][b]
+            if coefficient == 0:
+                return case.rng.choice([0x0000, 0x8000])
+            return 0x8000 if coefficient > 0 else 0x0000
+        return fill
+
+    # Every input -0, every input +0, and values that cancel exactly
+    def zeros(lane, p, q, a, b):
+        if lane < 2:
+            return 0x8000
+        if lane < 4:
+            return 0x0000
+        if lane < 6:
+            return 0x3C00 if (a + b) % 2 else 0xBC00
+        return case.rng.choice([0x0000, 0x8000])
+
+    # Ties: 1024 plus half an FP32 unit and neighbours
+    def ties(lane, p, q, a, b):
+        if (a, b) == (1, 1):
+            return 0x6400
+        if (a, b) == (1, 2):
+            return [0x0400, 0x0401, 0x0600, 0x8400, 0x0000, 0x0001, 0x0200, 0x0100][lane]
+        return 0x0000
+
+    # A forced slot that were read would hold a word of the block before it, so the block
+    # of largest values comes last
+    fills = (ties, tiny, with_inf, zero_target(0), zero_target(8), zero_target(4), zeros, largest)
+    base = 8000
+    for n, fill in enumerate(fills):
+        pitch = 34 if n % 2 == 0 else 37
+        put_block(base, pitch, fill)
+        base += 8 * pitch + 16
+    for phase in range(4):
+        for n, (block, pitch) in enumerate(blocks):
+            case.add_step("wino2", 1, phase, 0xFF, block, pitch, 0, 0, n == 0)
+    case.steps[-1]["last"] = 1
+    case.write(folder)
+
+
+def case_rate_s2(folder):
+    """Stride-2 F(2x2) passes of 16 phase tiles at a row pitch of 2 modulo 16."""
+    case = Case("fp16_rate_s2", 18)
+    base = 700
+    pitch = 18 + 16 * 6
+    rows = 13
+    case.region(base, rows, pitch, 6 * 16 + 1, 1, 1, rows * pitch)
+    tiles = [(0, c) for c in range(16)]
+    case.task("wino2", 1, base, pitch, rows * pitch, 1, tiles, [0], 0xFF, 0)
+    tiles = [(1, c) for c in range(16)]
+    case.task("wino2", 1, base, pitch, rows * pitch, 1, tiles, [0], 0x7F, 0)
+    case.write(folder)
+
+
 def case_rate(folder):
     """Long passes on a conflict-free pitch for the step rate."""
     case = Case("fp16_rate", 15)
@@ -388,6 +539,9 @@ def main():
     case_wino4(opts.out)
     case_special(opts.out)
     case_rate(opts.out)
+    case_wino2_s2(opts.out)
+    case_special_s2(opts.out)
+    case_rate_s2(opts.out)
 
 
 if __name__ == "__main__":

@@ -69,6 +69,7 @@ module tb_pnp_itx;
   bit reset_mid;
   bit rate_check;
   int rate_slack;
+  int s2_pct;
 
   pnp_itx dut (
       .i_clk(clk),
@@ -149,14 +150,42 @@ module tb_pnp_itx;
     return mem[word][(x%2)*64+i*PIXEL_W+:PIXEL_W];
   endfunction
 
+  // Stride-2 F(2x2) step: phase p = round[1], q = round[0]
+  function automatic bit is_phase(step_t s);
+    return s.mode == MODE_WINO2 && s.stride2;
+  endfunction
+
+  // Phase tile entry (a, b) that is not read and holds zero
+  function automatic bit forced_zero(step_t s, int a, int b);
+    return (s.round[1] && a == 3) || (s.round[0] && b == 3);
+  endfunction
+
   // Independent window computation
   function automatic vin_t window_of(step_t s);
     vin_t v;
-    int   bt[4][4];
+    int bt[4][4];
+    int bt_phase[4][4];
     bt = '{'{1, 0, -1, 0}, '{0, 1, 1, 0}, '{0, -1, 1, 0}, '{0, 1, 0, -1}};
+    bt_phase = '{'{1, 0, -1, 0}, '{0, 1, 1, 0}, '{0, -1, 1, 0}, '{0, -1, 0, 1}};
     for (int g = 0; g < groups_n; g++) begin
       for (int i = 0; i < lanes_n; i++) begin
-        if (s.mode == MODE_WINO2) begin
+        if (is_phase(s)) begin
+          int r;
+          int c;
+          int sum;
+          r   = g / 4;
+          c   = g % 4;
+          sum = 0;
+          for (int a = 0; a < wino_n; a++) begin
+            for (int b = 0; b < wino_n; b++) begin
+              int d;
+              d = forced_zero(s, a, b) ? 0 : int'(pixel(s, int'(s.ix) + int'(s.round[0]) + 2 * b,
+                                                        int'(s.iy) + int'(s.round[1]) + 2 * a, i));
+              sum += bt_phase[r][a] * d * bt_phase[c][b];
+            end
+          end
+          v[g][i] = elem_t'(sum);
+        end else if (s.mode == MODE_WINO2) begin
           int r;
           int c;
           int sum;
@@ -194,6 +223,46 @@ module tb_pnp_itx;
     return 1;
   endfunction
 
+  // Scratchpad words of a phase tile, as addresses, without its forced zeros
+  function automatic void phase_words(step_t s, ref int words[$]);
+    words.delete();
+    for (int a = 0; a < 4; a++) begin
+      for (int b = 0; b < 4; b++) begin
+        int row;
+        int column;
+        if (forced_zero(s, a, b)) continue;
+        row = int'(s.iy) + int'(s.round[1]) + 2 * a;
+        column = s.fp16 ? int'(s.ix) + int'(s.round[0]) + 2 * b : (int'(s.ix) >> 1) + b;
+        words.push_back(int'(s.plane_base) + row * int'(s.row_pitch) + column);
+      end
+    end
+  endfunction
+
+  // Reads of a phase tile after the words it shares with the previous step
+  function automatic int new_phase_words(step_t s, bit same_pass_only);
+    int words[$];
+    int prev_words[$];
+    int count;
+    phase_words(s, words);
+    count = words.size();
+    if (same_pass_only && (s.swap || s.ix < previous.ix)) return count;
+    if (have_previous && is_phase(
+            previous
+        ) && previous.plane_base == s.plane_base && previous.row_pitch == s.row_pitch &&
+            previous.iy == s.iy && previous.fp16 == s.fp16) begin
+      phase_words(previous, prev_words);
+      foreach (words[n]) begin
+        foreach (prev_words[m]) begin
+          if (words[n] == prev_words[m]) begin
+            count--;
+            break;
+          end
+        end
+      end
+    end
+    return count;
+  endfunction
+
   // Reads a step needs after the words it shares with an earlier step. The spec bound
   // counts only the previous step of the same pass with the window moved right; the
   // lower bound counts every word shared with the previous step of the task.
@@ -205,6 +274,7 @@ module tb_pnp_itx;
     int rows;
     int words;
     int shared;
+    if (is_phase(s)) return new_phase_words(s, same_pass_only);
     rows = rows_of(s);
     row_columns(s, first, last);
     words = (last - first + 1) * rows;
@@ -214,7 +284,9 @@ module tb_pnp_itx;
     if (have_previous && previous.plane_base == s.plane_base && previous.row_pitch == s.row_pitch &&
         previous.iy == s.iy && previous.fp16 == s.fp16 && rows_of(
             previous
-        ) == rows && !(previous.fp16 && previous.stride2)) begin
+        ) == rows && !(previous.fp16 && previous.stride2) && !is_phase(
+            previous
+        )) begin
       row_columns(previous, prev_first, prev_last);
       shared = 0;
       for (int c = first; c <= last; c++) begin
@@ -383,21 +455,32 @@ module tb_pnp_itx;
     int tiles_c[$];
     bit pooled;
     bit odd_wino;
+    bit phased;
     step_t s;
     step_t steps[$];
     logic [LANES-1:0] mask;
 
     stride = stride2 ? 2 : 1;
+    phased = (mode == MODE_WINO2) && stride2;
     planes = $urandom_range(3, 1);
     tile_rows = $urandom_range(3, 1);
     tile_cols = $urandom_range(mode == MODE_WINO2 ? 12 : 5, 1);
     pooled = (mode == MODE_DIRECT) && ($urandom_range(3, 0) == 0);
     if (pooled) tile_rows = 2;
-    odd_wino = (mode == MODE_WINO2) && ($urandom_range(7, 0) == 0);
+    odd_wino = (mode == MODE_WINO2) && !phased && ($urandom_range(7, 0) == 0);
+    // Passes of one phase tile read the columns of the pass before
+    if (phased && $urandom_range(3, 0) == 0) begin
+      tile_rows = 1;
+      tile_cols = 1;
+    end
     mask = ($urandom_range(3, 0) == 0) ? LANES'($urandom) : '1;
 
-    // Region geometry
-    if (mode == MODE_WINO2) begin
+    // Region geometry. A phase tile row needs 6 input rows and one more at the band's end,
+    // and its best row pitch is 2 modulo 16.
+    if (phased) begin
+      pixels_per_row = 6 * (start_col + tile_cols) + 1;
+      rows = 6 * tile_rows + 1;
+    end else if (mode == MODE_WINO2) begin
       pixels_per_row = 2 * (start_col + tile_cols) + 3;
       rows = 2 * tile_rows + 2;
     end else begin
@@ -405,7 +488,7 @@ module tb_pnp_itx;
       rows = tile_rows * stride + 2;
     end
     row_pitch = pixels_per_row / 2 + 1 + $urandom_range(20, 0);
-    if ($urandom_range(1, 0) == 0) row_pitch = row_pitch - row_pitch % 16 + 20;
+    if ($urandom_range(1, 0) == 0) row_pitch = row_pitch - row_pitch % 16 + (phased ? 18 : 20);
     plane_pitch = rows * row_pitch + $urandom_range(7, 0);
 
     // Taps and tile order
@@ -413,6 +496,9 @@ module tb_pnp_itx;
       for (int t = 0; t < 9; t++) begin
         if ($urandom_range(2, 0) != 0 || t == 0) taps.push_back(t);
       end
+    end else if (phased) begin
+      // Phases in their pass order
+      taps = '{0, 1, 2, 3};
     end else begin
       taps.push_back(0);
     end
@@ -433,7 +519,8 @@ module tb_pnp_itx;
     end
     if (shifted_start) begin
       planes = 1;
-      taps = '{(mode == MODE_DIRECT || mode == MODE_DW) ? 1 : 0};
+      if (phased) taps = '{$urandom_range(3, 0)};
+      else taps = '{(mode == MODE_DIRECT || mode == MODE_DW) ? 1 : 0};
       tiles_r = '{tiles_r[0]};
       tiles_c = '{tiles_c[0]};
     end
@@ -455,7 +542,11 @@ module tb_pnp_itx;
           s.idle = 1'b0;
           s.swap = (t == 0);
           s.task_last = 1'b0;
-          if (mode == MODE_WINO2) begin
+          if (phased) begin
+            s.ix = 13'(6 * tiles_c[t]);
+            s.iy = 11'(6 * tiles_r[t]);
+            s.round = 2'(taps[k]);
+          end else if (mode == MODE_WINO2) begin
             s.ix = 13'(2 * tiles_c[t] + int'(odd_wino));
             s.iy = 11'(2 * tiles_r[t]);
           end else if (mode == MODE_DIRECT || mode == MODE_DW) begin
@@ -511,7 +602,8 @@ module tb_pnp_itx;
     rst_n = 1'b1;
   endtask
 
-  // Random tasks of every INT8 mode
+  // Random tasks of every INT8 mode. With +s2_pct=N, N% of the F(2x2) tasks are stride-2
+  // phase tiles.
   task automatic run_random(int tasks);
     for (int n = 0; n < tasks; n++) begin
       mode_e mode;
@@ -519,7 +611,8 @@ module tb_pnp_itx;
       int base;
       int start_col;
       mode = random_mode();
-      stride2 = (mode != MODE_WINO2) && ($urandom_range(2, 0) == 0);
+      if (mode == MODE_WINO2) stride2 = s2_pct > 0 && $urandom_range(99, 0) < s2_pct;
+      else stride2 = $urandom_range(2, 0) == 0;
       base = $urandom_range(20000, 0);
       start_col = $urandom_range(3, 0);
       if (n % 25 == 0) begin
@@ -605,6 +698,44 @@ module tb_pnp_itx;
         errors++;
         $display("rate below one step a cycle");
       end
+    end
+  endtask
+
+  // Stride-2 F(2x2) passes of 63 phase tiles (3 tile rows of 21) at a row pitch of 2 modulo
+  // 16 with every grant: one step a cycle, 16 reads at a tile row's first tile and 12 after
+  task automatic run_rate_phase();
+    localparam int TILE_ROWS = 3;
+    localparam int TILE_COLS = 21;
+    for (int phase = 0; phase < 4; phase++) begin
+      int first_cycle;
+      int outputs_before;
+      wait_idle();
+      first_cycle = cycle;
+      outputs_before = steps_out;
+      for (int t = 0; t < TILE_ROWS * TILE_COLS; t++) begin
+        step_t s;
+        s = '0;
+        s.mode = MODE_WINO2;
+        s.stride2 = 1'b1;
+        s.round = 2'(phase);
+        s.lane_mask = '1;
+        s.plane_base = spad_addr_t'(3000);
+        s.row_pitch = 16'(16 * 5 + 2);
+        s.ix = 13'(6 * (t % TILE_COLS));
+        s.iy = 11'(6 * (t / TILE_COLS));
+        s.swap = (t == 0);
+        s.task_last = (t == TILE_ROWS * TILE_COLS - 1);
+        send_step(s);
+      end
+      wait_idle();
+      $display("rate: stride-2 F(2x2) phase %0d, %0d steps in %0d cycles", phase,
+               steps_out - outputs_before, cycle - first_cycle);
+      if (steps_out - outputs_before != TILE_ROWS * TILE_COLS ||
+          cycle - first_cycle > TILE_ROWS * TILE_COLS + 12) begin
+        errors++;
+        $display("rate below one step a cycle");
+      end
+      check_reads();
     end
   endtask
 
@@ -764,7 +895,8 @@ module tb_pnp_itx;
     reset_mid = $test$plusargs("reset_mid");
     rate_check = $test$plusargs("rate");
     if (!$value$plusargs("rate_slack=%d", rate_slack)) rate_slack = 16;
-    reads_exact = (test == "rate") || $test$plusargs("rate");
+    if (!$value$plusargs("s2_pct=%d", s2_pct)) s2_pct = 0;
+    reads_exact = (test == "rate") || (test == "rate_phase") || $test$plusargs("rate");
     lanes_n = LANES;
     groups_n = GROUPS;
     wino_n = 4;
@@ -800,6 +932,8 @@ module tb_pnp_itx;
       run_random(tasks);
     end else if (test == "rate") begin
       run_rate();
+    end else if (test == "rate_phase") begin
+      run_rate_phase();
     end else if (test == "case") begin
       if (!$value$plusargs("case=%s", case_path)) begin
         $display("TEST FAILED: +test=case needs +case=<file>");
