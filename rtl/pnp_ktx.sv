@@ -169,6 +169,7 @@ module pnp_ktx
       if (accept && (alloc_r == s[0])) begin
         slot_pass_r[s].mode <= i_kreq.mode;
         slot_pass_r[s].fp16 <= i_kreq.fp16;
+        slot_pass_r[s].stride2 <= i_kreq.stride2 && (i_kreq.mode == MODE_WINO2);
         slot_pass_r[s].tap <= i_kreq.tap;
         slot_pass_r[s].round <= i_kreq.round;
         slot_pass_r[s].in_mask <= i_kreq.in_mask;
@@ -339,5 +340,62 @@ module pnp_ktx
   ) && $stable(
       o_wsum_buf
   ));
+
+  // A stride-2 F(2x2) request has tap 0, and its sum opens only at phase 0 and closes
+  // only at phase 3
+  a_phase_tap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_kreq_valid && i_kreq.stride2 && (i_kreq.mode == MODE_WINO2) |-> (i_kreq.tap == '0)
+      && (!i_kreq.sum_clear || (i_kreq.round == 2'd0))
+      && (!i_kreq.sum_last || (i_kreq.round == 2'd3)));
+
+  // F(2x2) has no rounds, so a round there means a phase whose stride-2 flag was lost
+  a_wino2_round :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_kreq_valid && (i_kreq.mode == MODE_WINO2) && !i_kreq.stride2 |-> (i_kreq.round == '0));
+
+`ifndef SYNTHESIS
+  logic phase_open_r;
+  logic [1:0] phase_next_r;
+  logic phase_half_r;
+  logic [WORD_AW-1:0] phase_word_r;
+  logic [LANES-1:0] phase_mask_r;
+  logic phase_fp16_r;
+  logic phase_buffer_r;
+  logic phase_kreq;
+
+  // Follow the phases of each block pair
+  assign phase_kreq = i_kreq.stride2 && (i_kreq.mode == MODE_WINO2);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      phase_open_r <= 1'b0;
+      phase_next_r <= '0;
+    end else if (accept) begin
+      phase_open_r <= phase_kreq && (i_kreq.round != 2'd3);
+      phase_next_r <= i_kreq.round + 2'd1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      phase_half_r   <= i_kreq.half;
+      phase_word_r   <= i_kreq.word;
+      phase_mask_r   <= i_kreq.in_mask;
+      phase_fp16_r   <= i_kreq.fp16;
+      phase_buffer_r <= i_kreq.buffer;
+    end
+  end
+
+  // The four phase passes of a pair come in order and read the same raw block, so
+  // their weight sums take each tap once
+  a_phase_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      accept && (phase_kreq || phase_open_r) |-> (phase_kreq && (phase_open_r ?
+      ((i_kreq.round == phase_next_r) && (i_kreq.half == phase_half_r)
+      && (i_kreq.word == phase_word_r) && (i_kreq.in_mask == phase_mask_r)
+      && (i_kreq.fp16 == phase_fp16_r) && (i_kreq.buffer == phase_buffer_r))
+      : (i_kreq.round == 2'd0))));
+`endif
 
 endmodule

@@ -110,6 +110,10 @@ module pnp_ktx_fp
     end
     row = transform_row(i_pass.mode, row_index);
     col = transform_row(i_pass.mode, col_index);
+    if (i_pass.stride2) begin
+      row = phase_row(i_pass.round[1], group_r[3:2]);
+      col = phase_row(i_pass.round[0], group_r[1:0]);
+    end
     for (int k = 0; k < 3; k++) begin
       for (int l = 0; l < 3; l++) begin
         term_coef[k*3+l].nonzero = row.coef[k].nonzero && col.coef[l].nonzero;
@@ -134,7 +138,8 @@ module pnp_ktx_fp
     item.depthwise = (i_pass.mode == MODE_DW);
   end
 
-  // Pick each lane's nine values; direct modes place the one tap at g[0][0]
+  // Pick each lane's nine values; direct modes place the one tap at g[0][0], and
+  // stride-2 passes force their padding taps to +0
   always_comb begin
     for (int u = 0; u < FP_UNITS; u++) begin
       kernel[u] = '0;
@@ -148,6 +153,9 @@ module pnp_ktx_fp
             MODE_WINO2, MODE_WINO4: begin
               for (int t = 0; t < TAPS; t++) begin
                 kernel[u][t] = {i_raw[2*(k*TAPS+t)+1], i_raw[2*(k*TAPS+t)]};
+                if (i_pass.stride2 && padding_tap(i_pass.round, t)) begin
+                  kernel[u][t] = '0;
+                end
               end
             end
             MODE_CONV1, MODE_MATMUL: begin
@@ -259,6 +267,27 @@ module pnp_ktx_fp
   a_round_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pass_valid && (i_pass.mode == MODE_WINO4) |-> i_pass.round <= 2'd2);
+
+  logic phase_reads_ok;
+
+  // Check that a stride-2 pass reads only its phase's taps and +0 padding taps
+  always_comb begin
+    phase_reads_ok = 1'b1;
+    for (int t = 0; t < TAPS; t++) begin
+      if (term_coef[t].nonzero && !phase_tap(i_pass.round, t)) begin
+        if (!padding_tap(i_pass.round, t)) begin
+          phase_reads_ok = 1'b0;
+        end
+        for (int u = 0; u < FP_UNITS; u++) begin
+          if (kernel[u][t] != '0) phase_reads_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_phase_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      issue && i_pass.stride2 |-> phase_reads_ok && (i_pass.mode == MODE_WINO2));
 `endif
 
 endmodule

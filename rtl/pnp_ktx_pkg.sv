@@ -60,6 +60,7 @@ package pnp_ktx_pkg;
   typedef struct packed {
     mode_e mode;
     logic fp16;
+    logic stride2;
     logic [3:0] tap;
     logic [1:0] round;
     logic [LANES-1:0] in_mask;
@@ -118,6 +119,28 @@ package pnp_ktx_pkg;
       endcase
     end
     return trow_fp(1, 0, 0, 0, 1'b0);
+  endfunction
+
+  // Row of G' over the three raw kernel rows (or columns) for one phase parity. Parity 0
+  // takes raw rows 0 and 2. Parity 1 takes raw row 1 and puts its padding tap in raw row
+  // 2, whose values the builder then forces to +0.
+  function automatic trow_fp_t phase_row(input logic parity, input logic [1:0] index);
+    case (index)
+      2'd0: return parity ? trow_fp(0, 1, 0, 0, 1'b0) : trow_fp(1, 0, 0, 0, 1'b0);
+      2'd1: return parity ? trow_fp(0, 1, 1, -1, 1'b0) : trow_fp(1, 0, 1, -1, 1'b0);
+      2'd2: return parity ? trow_fp(0, 1, -1, -1, 1'b0) : trow_fp(1, 0, -1, -1, 1'b0);
+      default: return trow_fp(0, 0, 1, 0, 1'b0);
+    endcase
+  endfunction
+
+  // Raw tap t of a stride-2 kernel that holds a padding tap in the given phase
+  function automatic logic padding_tap(input logic [1:0] phase, input int t);
+    return (phase[1] && (t / 3 == 2)) || (phase[0] && (t % 3 == 2));
+  endfunction
+
+  // Raw tap t lies in the given phase
+  function automatic logic phase_tap(input logic [1:0] phase, input int t);
+    return ((t / 3) % 2 == int'(phase[1])) && ((t % 3) % 2 == int'(phase[0]));
   endfunction
 
 endpackage

@@ -40,8 +40,12 @@ module pnp_ktx_set
   localparam int unsigned GROUP_W = 4;
   localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(GROUPS - 1);
 
-  // U[1][1] of (2G)g(2G)^T is the plain sum of the nine taps
+  // U[1][1] of (2G)g(2G)^T is the plain sum of the nine taps, and that of
+  // (2G')g(2G')^T the plain sum of the phase's taps
   localparam logic [GROUP_W-1:0] SUM_GROUP = GROUP_W'(5);
+
+  // Largest stride-2 weight, 4 x 128
+  localparam int PHASE_MAX = 512;
 
   typedef logic [GROUP_W-1:0] group_t;
 
@@ -50,6 +54,7 @@ module pnp_ktx_set
   logic issue;
   group_t group_r;
   logic [1:0] row;
+  logic padding_group;
 
   trows_t trows;
   logic s1_valid_r;
@@ -60,6 +65,9 @@ module pnp_ktx_set
   logic s1_sum_clear_r;
   logic s1_sum_last_r;
   logic s1_buffer_r;
+  logic s1_stride2_r;
+  logic s1_odd_col_r;
+  logic s1_padding_r;
   trows_t s1_trows_r;
   logic s1_ready;
 
@@ -72,6 +80,8 @@ module pnp_ktx_set
   logic s2_sum_clear_r;
   logic s2_sum_last_r;
   logic s2_buffer_r;
+  logic s2_stride2_r;
+  logic s2_padding_r;
   wset_t s2_set_r;
   logic s2_ready;
 
@@ -89,6 +99,10 @@ module pnp_ktx_set
   assign o_pass_start = issue && (group_r == '0);
   assign o_pass_done = issue && pass_last_group;
   assign row = group_r[3:2];
+
+  // Flag stride-2 groups whose row or column meets only padding taps
+  assign padding_group = i_pass.stride2 && ((i_pass.round[1] && (row == 2'd3))
+      || (i_pass.round[0] && (group_r[1:0] == 2'd3)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -108,16 +122,37 @@ module pnp_ktx_set
         case (i_pass.mode)
           MODE_WINO2: begin
             for (int j = 0; j < 3; j++) begin
-              case (row)
-                2'd0: trows[o][i][j] = (trow_t'(i_raw[k*TAPS+j]) <<< 1);
-                2'd1:
-                trows[o][i][j] = trow_t'(i_raw[k*TAPS+j]) + trow_t'(i_raw[k*TAPS+3+j])
-                    + trow_t'(i_raw[k*TAPS+6+j]);
-                2'd2:
-                trows[o][i][j] = trow_t'(i_raw[k*TAPS+j]) - trow_t'(i_raw[k*TAPS+3+j])
-                    + trow_t'(i_raw[k*TAPS+6+j]);
-                default: trows[o][i][j] = (trow_t'(i_raw[k*TAPS+6+j]) <<< 1);
-              endcase
+              trow_t top;
+              trow_t middle;
+              trow_t bottom;
+              trow_t first;
+              trow_t second;
+              top = trow_t'(i_raw[k*TAPS+j]);
+              middle = trow_t'(i_raw[k*TAPS+3+j]);
+              bottom = trow_t'(i_raw[k*TAPS+6+j]);
+
+              // Take the middle row and a row of padding zeros at phase row parity 1
+              first = i_pass.round[1] ? middle : top;
+              second = i_pass.round[1] ? '0 : bottom;
+              if (i_pass.stride2) begin
+                case (row)
+                  2'd0: trows[o][i][j] = (first <<< 1);
+                  2'd1: trows[o][i][j] = first + second;
+                  2'd2: trows[o][i][j] = first - second;
+                  default: trows[o][i][j] = (second <<< 1);
+                endcase
+              end else begin
+                case (row)
+                  2'd0: trows[o][i][j] = (trow_t'(i_raw[k*TAPS+j]) <<< 1);
+                  2'd1:
+                  trows[o][i][j] = trow_t'(i_raw[k*TAPS+j]) + trow_t'(i_raw[k*TAPS+3+j])
+                      + trow_t'(i_raw[k*TAPS+6+j]);
+                  2'd2:
+                  trows[o][i][j] = trow_t'(i_raw[k*TAPS+j]) - trow_t'(i_raw[k*TAPS+3+j])
+                      + trow_t'(i_raw[k*TAPS+6+j]);
+                  default: trows[o][i][j] = (trow_t'(i_raw[k*TAPS+6+j]) <<< 1);
+                endcase
+              end
             end
           end
           MODE_CONV1, MODE_MATMUL: begin
@@ -162,6 +197,9 @@ module pnp_ktx_set
       s1_sum_clear_r <= i_pass.sum_clear;
       s1_sum_last_r <= i_pass.sum_last;
       s1_buffer_r <= i_pass.buffer;
+      s1_stride2_r <= i_pass.stride2;
+      s1_odd_col_r <= i_pass.round[0];
+      s1_padding_r <= padding_group;
       s1_trows_r <= trows;
     end
   end
@@ -172,8 +210,27 @@ module pnp_ktx_set
   always_comb begin
     for (int o = 0; o < LANES; o++) begin
       for (int i = 0; i < LANES; i++) begin
+        wreg_t left;
+        wreg_t middle;
+        wreg_t right;
+        wreg_t first;
+        wreg_t second;
+        left   = wreg_t'(s1_trows_r[o][i][0]);
+        middle = wreg_t'(s1_trows_r[o][i][1]);
+        right  = wreg_t'(s1_trows_r[o][i][2]);
+
+        // Take the middle column and a column of padding zeros at phase column parity 1
+        first  = s1_odd_col_r ? middle : left;
+        second = s1_odd_col_r ? '0 : right;
         if (s1_all_r) begin
           set_nxt[o][i] = wreg_t'(s1_trows_r[o][i][0]);
+        end else if (s1_stride2_r) begin
+          case (s1_group_r[1:0])
+            2'd0: set_nxt[o][i] = (first <<< 1);
+            2'd1: set_nxt[o][i] = first + second;
+            2'd2: set_nxt[o][i] = first - second;
+            default: set_nxt[o][i] = (second <<< 1);
+          endcase
         end else begin
           case (s1_group_r[1:0])
             2'd0: set_nxt[o][i] = (wreg_t'(s1_trows_r[o][i][0]) <<< 1);
@@ -207,6 +264,8 @@ module pnp_ktx_set
       s2_sum_clear_r <= s1_sum_clear_r;
       s2_sum_last_r <= s1_sum_last_r;
       s2_buffer_r <= s1_buffer_r;
+      s2_stride2_r <= s1_stride2_r;
+      s2_padding_r <= s1_padding_r;
       for (int o = 0; o < LANES; o++) begin
         for (int i = 0; i < LANES; i++) begin
           s2_set_r[o][i] <= opnd_t'(set_nxt[o][i]);
@@ -274,9 +333,9 @@ module pnp_ktx_set
   assign o_busy  = issue || (s1_valid_r && s2_ready) || write || held_r;
   assign o_empty = !s1_valid_r && !s2_valid_r && (group_r == '0);
 
-  // The INT8 sets have no position rounds and no format choice
+  // The INT8 sets have no format choice
   logic unused_pass;
-  assign unused_pass = ^{i_pass.fp16, i_pass.round};
+  assign unused_pass = i_pass.fp16;
 
   // Assertions
   a_no_write_while_full :
@@ -301,5 +360,34 @@ module pnp_ktx_set
   a_pass_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       (group_r != '0) |-> i_pass_valid);
+
+`ifndef SYNTHESIS
+  logic phase_in_range;
+  logic phase_zero;
+
+  // Check the stride-2 weight range and the zeros of padding rows and columns
+  always_comb begin
+    phase_in_range = 1'b1;
+    phase_zero = 1'b1;
+    for (int o = 0; o < LANES; o++) begin
+      for (int i = 0; i < LANES; i++) begin
+        if ((signed'(s2_set_r[o][i]) > PHASE_MAX) || (signed'(s2_set_r[o][i]) < -PHASE_MAX)) begin
+          phase_in_range = 1'b0;
+        end
+        if (s2_set_r[o][i] != '0) begin
+          phase_zero = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_phase_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      s2_valid_r && s2_stride2_r |-> phase_in_range && !s2_all_r);
+
+  a_phase_padding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      s2_valid_r && s2_padding_r |-> phase_zero);
+`endif
 
 endmodule

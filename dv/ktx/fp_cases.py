@@ -73,6 +73,9 @@ HALF = Fraction(1, 2)
 G2 = [[1, 0, 0], [HALF, HALF, HALF], [HALF, -HALF, HALF], [0, 0, 1]]
 G4 = [[Fraction(1, 4), 0, 0], [-C6, -C6, -C6], [-C6, C6, -C6], [C24, C12, C6], [C24, -C12, C6],
       [0, 0, 1]]
+# F(3x3,2x2) of the stride-2 phases
+G2P = [[1, 0], [HALF, HALF], [HALF, -HALF], [0, 1]]
+FP16_POS_ZERO = 0x0000
 
 
 def exact_sum(terms):
@@ -120,6 +123,18 @@ def transform(matrix, kernel, row, col):
     return exact_sum(terms)
 
 
+def phase_transform(kernel, phase, row, col):
+    """U[row][col] of the phase's 2x2 sub-kernel; taps beyond the 3x3 kernel are +0."""
+    p, q = phase >> 1, phase & 1
+    terms = []
+    for a in range(2):
+        for b in range(2):
+            ky, kx = 2 * a + p, 2 * b + q
+            bits = kernel[ky * 3 + kx] if ky <= 2 and kx <= 2 else FP16_POS_ZERO
+            terms.append((G2P[row][a] * G2P[col][b], bits))
+    return exact_sum(terms)
+
+
 def kernel_values(block, mode, o, i):
     """The nine FP16 taps of kernel (o, i) from the block's little-endian bytes."""
     def value(index):
@@ -131,10 +146,13 @@ def kernel_values(block, mode, o, i):
     return [value(o * LANES + i)] + [0] * 8
 
 
-def expected_set(block, mode, tap, rnd, in_mask):
+def expected_set(block, mode, tap, rnd, in_mask, stride2=False):
     """Return the list of groups written, each 64 FP32 words in (o, i) order."""
     groups = []
-    if mode == MODE_WINO2:
+    if stride2:
+        positions = [(g // 4, g % 4) for g in range(16)]
+        matrix = None
+    elif mode == MODE_WINO2:
         positions = [(g // 4, g % 4) for g in range(16)]
         matrix = G2
     elif mode == MODE_WINO4:
@@ -153,6 +171,8 @@ def expected_set(block, mode, tap, rnd, in_mask):
                 elif position is None:
                     t = 0 if mode in (MODE_CONV1, MODE_MATMUL) else tap
                     words.append(exact_sum([(1, kernel[t])]))
+                elif stride2:
+                    words.append(phase_transform(kernel, rnd, position[0], position[1]))
                 else:
                     words.append(transform(matrix, kernel, position[0], position[1]))
         groups.append(words)
@@ -228,20 +248,33 @@ def directed_kernel(rng, kind):
         kernel = [rng.getrandbits(1) << 15 for _ in range(9)]
         kernel[rng.randrange(9)] = rng.getrandbits(1) << 15 | 0x7C00
         return kernel
+    if kind == "one_nan":
+        kernel = [rng.randrange(0x3000, 0x4800) | rng.getrandbits(1) << 15 for _ in range(9)]
+        kernel[rng.randrange(9)] = rng.getrandbits(1) << 15 | 0x7C00 | rng.randrange(1, 1024)
+        return kernel
+    if kind == "sub_zeros":
+        return [rng.getrandbits(1) << 15 | rng.choice([0, 0, rng.randrange(1, 1024)])
+                for _ in range(9)]
     raise ValueError(kind)
 
 
 DIRECTED = ["max_signed", "max_all", "min_sub", "tie", "cancel", "zero_signs", "neg_zeros",
             "corner_nan", "two_inf", "one_inf"]
+# Stride-2 phases read only some taps, so a special value or a zero sign at one tap
+# must reach exactly the phases that hold it
+PHASE_DIRECTED = DIRECTED + ["one_nan", "one_nan", "one_inf", "neg_zeros", "zero_signs",
+                             "sub_zeros", "min_sub"]
 
 
-def make_block(rng, mode):
+def make_block(rng, mode, stride2=False):
     """FP16 pair block bytes for a mode, each kernel random or directed."""
     style = rng.choice(["wide", "finite", "narrow", "bits"])
     if mode in (MODE_DIRECT, MODE_WINO2, MODE_WINO4):
         values = []
         for _ in range(64):
-            if rng.random() < 0.3:
+            if stride2 and rng.random() < 0.5:
+                values += directed_kernel(rng, rng.choice(PHASE_DIRECTED))
+            elif rng.random() < 0.3:
                 values += directed_kernel(rng, rng.choice(DIRECTED))
             else:
                 values += [random_fp16(rng, style) for _ in range(9)]
@@ -263,6 +296,7 @@ def main():
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--accumulations", type=int, default=24)
+    parser.add_argument("--phase-accumulations", type=int, default=6)
     opts = parser.parse_args()
     rng = random.Random(opts.seed)
 
@@ -270,13 +304,21 @@ def main():
     next_word = [rng.randrange(64), rng.randrange(64)]
     passes = []
     modes = [MODE_WINO4, MODE_WINO4, MODE_WINO2, MODE_DIRECT, MODE_DW, MODE_CONV1, MODE_MATMUL]
-    for number in range(opts.accumulations):
-        mode = modes[number % len(modes)] if number < len(modes) else rng.choice(modes)
+    # The stride-2 accumulations follow the others, from their own generator, so the
+    # other cases of a seed stay as they were
+    phase_rng = random.Random(f"phases-{opts.seed}")
+    for number in range(opts.accumulations + opts.phase_accumulations):
+        stride2 = number >= opts.accumulations
+        if stride2:
+            rng = phase_rng
+            mode = MODE_WINO2
+        else:
+            mode = modes[number % len(modes)] if number < len(modes) else rng.choice(modes)
         in_mask = 0xFF if rng.random() < 0.6 else rng.randrange(256)
         blocks = 1 + rng.randrange(2)
         plan = []
         for _ in range(blocks):
-            block = make_block(rng, mode)
+            block = make_block(rng, mode, stride2)
             words = (len(block) + WORD_BYTES - 1) // WORD_BYTES
             half = rng.getrandbits(1)
             word = next_word[half]
@@ -286,7 +328,9 @@ def main():
             for offset, byte in enumerate(block):
                 address = half * HALF_WORDS + (word + offset // WORD_BYTES) % HALF_WORDS
                 image[address * WORD_BYTES + offset % WORD_BYTES] = byte
-            if mode == MODE_WINO4:
+            if stride2:
+                subs = [(0, phase) for phase in range(4)]
+            elif mode == MODE_WINO4:
                 subs = [(0, r) for r in range(3)]
             elif mode in (MODE_DIRECT, MODE_DW):
                 subs = [(t, 0) for t in rng.sample(range(9), 3)]
@@ -295,9 +339,9 @@ def main():
             for tap, rnd in subs:
                 plan.append((mode, half, word, tap, rnd, in_mask, bytes(block)))
         for index, (mode, half, word, tap, rnd, in_mask, block) in enumerate(plan):
-            flags = (index == 0) | (index == len(plan) - 1) << 1
+            flags = (index == 0) | (index == len(plan) - 1) << 1 | stride2 << 2
             passes.append((mode, half, word, tap, rnd, in_mask, flags,
-                           expected_set(block, mode, tap, rnd, in_mask)))
+                           expected_set(block, mode, tap, rnd, in_mask, stride2)))
 
     os.makedirs(os.path.dirname(os.path.abspath(opts.out)), exist_ok=True)
     with open(opts.out, "w") as handle:
@@ -313,7 +357,8 @@ def main():
                 handle.write("".join(f"{value:08x}\n" for value in group))
     counts = {}
     for entry in passes:
-        counts[MODE_NAMES[entry[0]]] = counts.get(MODE_NAMES[entry[0]], 0) + 1
+        name = "stride-2 F(2x2)" if entry[6] & 4 else MODE_NAMES[entry[0]]
+        counts[name] = counts.get(name, 0) + 1
     print(f"fp_cases: seed {opts.seed}: {len(passes)} passes "
           + ", ".join(f"{name} {count}" for name, count in sorted(counts.items())))
 

@@ -13,6 +13,10 @@ module tb_pnp_ktx;
   // F(2x2,3x3) kernel matrix scaled by two
   localparam int G2[4][3] = '{'{2, 0, 0}, '{1, 1, 1}, '{1, -1, 1}, '{0, 0, 2}};
 
+  // F(3x3,2x2) kernel matrix scaled by two, for the stride-2 phases
+  localparam int G2P[4][2] = '{'{2, 0}, '{1, 1}, '{1, -1}, '{0, 2}};
+  localparam int PHASE_MAX = 512;
+
   localparam int unsigned FP_BUDGET = 64;
   localparam int unsigned CASE_WORDS = 1 << 21;
   localparam int unsigned CASE_MAGIC = 32'h4B54_5846;
@@ -27,6 +31,7 @@ module tb_pnp_ktx;
     bit sum_last;
     bit buffer;
     bit fp16;
+    bit stride2;
     int round;
     int fp_index;
   } pass_s;
@@ -35,6 +40,7 @@ module tb_pnp_ktx;
     int w[GROUPS][LANES][LANES];
     mode_e mode;
     bit fp16;
+    bit stride2;
     logic [GROUPS-1:0] groups;
   } set_s;
 
@@ -151,6 +157,16 @@ module tb_pnp_ktx;
   int fp_zero_seen;
   int fp_sub_seen;
   int fp_mode_count[8];
+  int phase_sets;
+  int phase_count[4];
+  int phase_min;
+  int phase_max;
+  int phase_sums;
+  int fp_phase_sets;
+  int fp_phase_nan;
+  int fp_phase_inf;
+  int fp_phase_neg_zero;
+  int fp_phase_small;
   int full_cycle;
   int set_gap_sum;
   int set_gap_count;
@@ -176,6 +192,11 @@ module tb_pnp_ktx;
     return int'($signed(v));
   endfunction
 
+  // Raw tap t lies in stride-2 phase ph: row parity ph / 2, column parity ph % 2
+  function automatic bit phase_tap(int ph, int t);
+    return ((t / 3) % 2 == ph / 2) && ((t % 3) % 2 == ph % 2);
+  endfunction
+
   // Raw weight of output lane o, input lane i and tap t, zero where the block has none
   function automatic int weight(pass_s p, int o, int i, int t);
     case (p.mode)
@@ -192,6 +213,7 @@ module tb_pnp_ktx;
     c = fp_cases[p.fp_index];
     e.mode = p.mode;
     e.fp16 = 1'b1;
+    e.stride2 = p.stride2;
     e.groups = '0;
     // Keep the set loops rolled in Verilator, whose unrolled copies of them
     // take the C++ compiler many minutes
@@ -222,9 +244,10 @@ module tb_pnp_ktx;
   function automatic set_s expected_set(pass_s p);
     set_s e;
     if (p.fp16) return expected_fp_set(p);
-    e.mode   = p.mode;
-    e.fp16   = 1'b0;
-    e.groups = '1;
+    e.mode    = p.mode;
+    e.fp16    = 1'b0;
+    e.stride2 = p.stride2;
+    e.groups  = '1;
     /*verilator unroll_disable*/
     for (int o = 0; o < LANES; o++) begin
       for (int i = 0; i < LANES; i++) begin
@@ -239,6 +262,30 @@ module tb_pnp_ktx;
             for (int a = 0; a < 3; a++) begin
               for (int b = 0; b < 3; b++) begin
                 u[r][c] += G2[r][a] * g[a][b] * G2[c][b];
+              end
+            end
+          end
+        end
+
+        // Transform the phase's 2x2 sub-kernel in stride 2, zero beyond the 3x3 kernel
+        if (p.stride2) begin
+          int h[2][2];
+          for (int a = 0; a < 2; a++) begin
+            for (int b = 0; b < 2; b++) begin
+              int ky;
+              int kx;
+              ky = 2 * a + p.round / 2;
+              kx = 2 * b + p.round % 2;
+              h[a][b] = ((ky <= 2) && (kx <= 2)) ? g[ky][kx] : 0;
+            end
+          end
+          for (int r = 0; r < 4; r++) begin
+            for (int c = 0; c < 4; c++) begin
+              u[r][c] = 0;
+              for (int a = 0; a < 2; a++) begin
+                for (int b = 0; b < 2; b++) begin
+                  u[r][c] += G2P[r][a] * h[a][b] * G2P[c][b];
+                end
               end
             end
           end
@@ -265,7 +312,10 @@ module tb_pnp_ktx;
       for (int i = 0; i < LANES; i++) begin
         if (!p.in_mask[i]) continue;
         case (p.mode)
-          MODE_WINO2: for (int t = 0; t < 9; t++) acc_sum[o] += weight(p, o, i, t);
+          MODE_WINO2:
+          for (int t = 0; t < 9; t++) begin
+            if (!p.stride2 || phase_tap(p.round, t)) acc_sum[o] += weight(p, o, i, t);
+          end
           MODE_DIRECT, MODE_DW: acc_sum[o] += weight(p, o, i, p.tap);
           default: acc_sum[o] += weight(p, o, i, 0);
         endcase
@@ -297,11 +347,59 @@ module tb_pnp_ktx;
       p.sum_last = (n == passes - 1);
       p.buffer = next_buffer;
       p.fp16 = 1'b0;
+      p.stride2 = 1'b0;
       p.round = 0;
       p.fp_index = -1;
       todo.push_back(p);
     end
     next_buffer = !next_buffer;
+  endtask
+
+  // Queue a stride-2 F(2x2) accumulation: four phase passes on each input block
+  task automatic plan_phases(int blocks, int word = -1, int half = -1,
+                             logic [LANES-1:0] mask = 8'hFF);
+    if (half < 0) half = $urandom_range(1);
+    if (word < 0) begin
+      mask = ($urandom_range(3) == 0) ? 8'($urandom()) : 8'hFF;
+      if ($urandom_range(9) == 0) mask = 8'h00;
+    end
+    for (int blk = 0; blk < blocks; blk++) begin
+      int at;
+      at = (word >= 0) ? word + 18 * blk : $urandom_range(WBUF_HALF_WORDS - 1);
+      if ((word < 0) && ($urandom_range(3) != 0)) at = $urandom_range(WBUF_HALF_WORDS - 18);
+      for (int ph = 0; ph < 4; ph++) begin
+        pass_s p;
+        p.mode = MODE_WINO2;
+        p.half = 1'(half);
+        p.word = at % WBUF_HALF_WORDS;
+        p.tap = 0;
+        p.in_mask = mask;
+        p.sum_clear = (blk == 0) && (ph == 0);
+        p.sum_last = (blk == blocks - 1) && (ph == 3);
+        p.buffer = next_buffer;
+        p.fp16 = 1'b0;
+        p.stride2 = 1'b1;
+        p.round = ph;
+        p.fp_index = -1;
+        todo.push_back(p);
+      end
+    end
+    next_buffer = !next_buffer;
+  endtask
+
+  // Fill raw blocks with -128 and 127 only: all of one value, or a random mix
+  task automatic fill_extreme(int half, int word, int blocks);
+    for (int n = 0; n < 18 * blocks; n++) begin
+      int a;
+      a = half * WBUF_HALF_WORDS + (word + n) % WBUF_HALF_WORDS;
+      for (int b = 0; b < WORD_BYTES; b++) begin
+        case ((n / 18) % 3)
+          0: wbuf[a][b*8+:8] = 8'h80;
+          1: wbuf[a][b*8+:8] = 8'h7F;
+          default: wbuf[a][b*8+:8] = ($urandom_range(1) == 0) ? 8'h80 : 8'h7F;
+        endcase
+      end
+    end
   endtask
 
   function automatic mode_e random_mode();
@@ -320,6 +418,10 @@ module tb_pnp_ktx;
     for (int n = 0; n < count; n++) begin
       mode_e mode;
       mode = random_mode();
+      if ((mode == MODE_WINO2) && ($urandom_range(1) == 0)) begin
+        plan_phases(1 + $urandom_range(2));
+        continue;
+      end
       plan_accumulation(mode, (mode == MODE_DIRECT || mode == MODE_DW) ? 9 * (1 + $urandom_range(1
                         )) : 1 + $urandom_range(4));
     end
@@ -363,6 +465,7 @@ module tb_pnp_ktx;
       c.pass.in_mask = case_mem[at+5][7:0];
       c.pass.sum_clear = case_mem[at+6][0];
       c.pass.sum_last = case_mem[at+6][1];
+      c.pass.stride2 = case_mem[at+6][2];
       c.pass.fp16 = 1'b1;
       c.pass.fp_index = n;
       c.groups = case_mem[at+7];
@@ -381,11 +484,13 @@ module tb_pnp_ktx;
     $display("ktx test: %0d FP16 passes read", fp_cases.size());
   endtask
 
-  // Queue the FP16 cases of one mode, or of every mode when all is set
-  task automatic plan_fp(mode_e mode, bit all, bit with_int8);
+  // Queue the FP16 cases of one mode, or of every mode when all is set; stride2 picks
+  // the stride-2 F(2x2) cases (1), the others (0) or both (-1)
+  task automatic plan_fp(mode_e mode, bit all, bit with_int8, int stride2 = -1);
     foreach (fp_cases[n]) begin
       pass_s p;
       if (!all && (fp_cases[n].pass.mode != mode)) continue;
+      if ((stride2 >= 0) && (int'(fp_cases[n].pass.stride2) != stride2)) continue;
       p = fp_cases[n].pass;
       p.buffer = next_buffer;
       if (p.sum_last) next_buffer = !next_buffer;
@@ -442,6 +547,15 @@ module tb_pnp_ktx;
     kreq.buffer = todo[0].buffer;
     kreq.fp16 = todo[0].fp16;
     kreq.round = (todo[0].mode == MODE_WINO4) ? 2'(todo[0].round) : 2'($urandom());
+    if (todo[0].mode == MODE_WINO2) kreq.round = '0;
+
+    // Set the flag at random in the other modes too, as stride-2 direct layers do
+    kreq.stride2 = todo[0].stride2;
+    if (todo[0].stride2) begin
+      kreq.round = 2'(todo[0].round);
+    end else if (todo[0].mode != MODE_WINO2) begin
+      kreq.stride2 = 1'($urandom());
+    end
   endtask
 
   // Weight buffer model with the fixed read latency
@@ -484,6 +598,24 @@ module tb_pnp_ktx;
     else if (want[30:23] < 8'd103) fp_sub_seen++;
   endtask
 
+  task automatic count_phase_value(bit fp16, int want);
+    if (!fp16) begin
+      if (want < phase_min) phase_min = want;
+      if (want > phase_max) phase_max = want;
+      if ((want > PHASE_MAX) || (want < -PHASE_MAX)) begin
+        fail($sformatf("expected stride-2 weight %0d beyond %0d", want, PHASE_MAX));
+      end
+    end else if ((want[30:23] == 8'hFF) && (want[22:0] != 0)) begin
+      fp_phase_nan++;
+    end else if (want[30:23] == 8'hFF) begin
+      fp_phase_inf++;
+    end else if (want == 32'h8000_0000) begin
+      fp_phase_neg_zero++;
+    end else if ((want[30:0] != 0) && (want[30:23] < 8'd103)) begin
+      fp_phase_small++;
+    end
+  endtask
+
   // Compare the complete shadow set with the oldest expected set
   task automatic check_shadow();
     set_s e;
@@ -505,6 +637,7 @@ module tb_pnp_ktx;
           ok = e.fp16 ?
               fp_match(shadow[grp][o][i], e.w[grp][o][i]) : (shadow[grp][o][i] == e.w[grp][o][i]);
           if (e.fp16) count_fp_value(e.w[grp][o][i]);
+          if (e.stride2) count_phase_value(e.fp16, e.w[grp][o][i]);
           if (!ok) begin
             fail($sformatf(
                  "%s%s set group %0d weight [%0d][%0d] is %h, expected %h",
@@ -523,7 +656,10 @@ module tb_pnp_ktx;
     end
     sets_checked++;
     last_set_fp16 = e.fp16;
-    if (e.fp16) begin
+    if (e.stride2) begin
+      if (e.fp16) fp_phase_sets++;
+      else phase_sets++;
+    end else if (e.fp16) begin
       fp_sets_checked++;
       fp_mode_count[int'(e.mode)]++;
     end else begin
@@ -545,11 +681,13 @@ module tb_pnp_ktx;
       end
       if (!acc_open) fail("pass without an open accumulation");
       add_pass_sums(p);
+      if (p.stride2) phase_count[p.round]++;
       if (p.sum_last) begin
         sums_s s;
         for (int o = 0; o < LANES; o++) s.s[o] = acc_sum[o];
         s.buffer = p.buffer;
         exp_sums.push_back(s);
+        if (p.stride2) phase_sums++;
         acc_open = 1'b0;
       end
       passes_accepted++;
@@ -706,7 +844,7 @@ module tb_pnp_ktx;
   endtask
 
   // Back-to-back sets of one FP16 mode, the array swapping as soon as each is full
-  task automatic measure_fp(mode_e mode, int round = -1);
+  task automatic measure_fp(mode_e mode, int round = -1, int stride2 = -1);
     int start;
     int sets;
     int average;
@@ -727,14 +865,15 @@ module tb_pnp_ktx;
       plan_fp_round(round);
       plan_fp_round(round);
     end else begin
-      plan_fp(mode, 1'b0, 1'b0);
-      plan_fp(mode, 1'b0, 1'b0);
+      plan_fp(mode, 1'b0, 1'b0, stride2);
+      plan_fp(mode, 1'b0, 1'b0, stride2);
     end
     run_until_drained(40000);
     measure_gaps = 1'b0;
     sets = sets_checked - tp_start_sets;
     label = mode.name();
     if (round >= 0) label = $sformatf("%s round %0d", label, round);
+    if (stride2 == 1) label = {label, " stride 2"};
     average = set_gap_count ? (10 * set_gap_sum / set_gap_count) : 0;
     $display(
         "cycle %0d: FP16 %s: %0d sets in %0d cycles, %0d.%0d cycles per set, worst swap to full %0d",
@@ -779,7 +918,8 @@ module tb_pnp_ktx;
     measure_fp(MODE_WINO4);
     measure_fp(MODE_WINO4, 0);
     measure_fp(MODE_WINO4, 2);
-    measure_fp(MODE_WINO2);
+    measure_fp(MODE_WINO2, -1, 0);
+    measure_fp(MODE_WINO2, -1, 1);
     measure_fp(MODE_DIRECT);
     measure_fp(MODE_DW);
     measure_fp(MODE_CONV1);
@@ -793,11 +933,18 @@ module tb_pnp_ktx;
         "ktx test: FP16 sets by mode: direct %0d, F(2x2) %0d, F(4x4) %0d, depthwise %0d, 1x1 %0d, matmul %0d",
         fp_mode_count[MODE_DIRECT], fp_mode_count[MODE_WINO2], fp_mode_count[MODE_WINO4],
         fp_mode_count[MODE_DW], fp_mode_count[MODE_CONV1], fp_mode_count[MODE_MATMUL]);
+    $display(
+        "ktx test: %0d FP16 stride-2 sets checked (%0d NaN, %0d infinite, %0d -0, %0d nonzero below 2^-24)",
+        fp_phase_sets, fp_phase_nan, fp_phase_inf, fp_phase_neg_zero, fp_phase_small);
     for (int m = 0; m < 6; m++) begin
       if (fp_mode_count[m] < 3) fail($sformatf("FP16 mode %0d barely run", m));
     end
     if ((fp_nan_seen == 0) || (fp_inf_seen == 0) || (fp_zero_seen == 0)) begin
       fail("no NaN, infinite or zero weight was checked");
+    end
+    if ((fp_phase_sets < 8) || (fp_phase_nan == 0) || (fp_phase_inf == 0) ||
+        (fp_phase_neg_zero == 0) || (fp_phase_small == 0)) begin
+      fail("too few stride-2 sets, or no NaN, infinite, -0 or small stride-2 weight checked");
     end
   endtask
 
@@ -830,6 +977,16 @@ module tb_pnp_ktx;
     fp_inf_seen = 0;
     fp_zero_seen = 0;
     fp_sub_seen = 0;
+    phase_sets = 0;
+    phase_sums = 0;
+    phase_min = 0;
+    phase_max = 0;
+    for (int ph = 0; ph < 4; ph++) phase_count[ph] = 0;
+    fp_phase_sets = 0;
+    fp_phase_nan = 0;
+    fp_phase_inf = 0;
+    fp_phase_neg_zero = 0;
+    fp_phase_small = 0;
     full_cycle = -1;
     measure_gaps = 1'b0;
     last_set_fp16 = 1'b0;
@@ -918,6 +1075,21 @@ module tb_pnp_ktx;
     plan_random(10);
     run_until_drained(20000);
 
+    // Load stride-2 sets on blocks of -128, of 127 and of both mixed
+    $display("cycle %0d: stride-2 sets at weights of -128 and 127", cycle);
+    begin
+      int half;
+      int word;
+      half = $urandom_range(1);
+      word = $urandom_range(WBUF_HALF_WORDS - 1);
+      fill_extreme(half, word, 3);
+      plan_phases(3, word, half, 8'hFF);
+      plan_phases(1, word, half, 8'hFF);
+      plan_phases(1, word + 18, half, 8'hFF);
+      plan_phases(1, word + 36, half, 8'h5A);
+      run_until_drained(20000);
+    end
+
     // Back-to-back F(2x2) sets against the swap budget
     phase = PHASE_THROUGHPUT;
     $display("cycle %0d: back-to-back sets, swap as soon as each is full", cycle);
@@ -939,6 +1111,16 @@ module tb_pnp_ktx;
     run_until_drained(20000);
     $display("cycle %0d: %0d direct sets in %0d cycles, worst swap to full %0d cycles", cycle,
              sets_checked - tp_start_sets, cycle - tp_start_cycle, budget_worst);
+    budget_samples = 0;
+    budget_worst   = 0;
+    tp_start_cycle = cycle;
+    tp_start_sets  = sets_checked;
+    for (int n = 0; n < 30; n++) plan_phases(1 + $urandom_range(2));
+    run_until_drained(20000);
+    $display(
+        "cycle %0d: %0d stride-2 F(2x2) sets in %0d cycles, worst swap to full %0d cycles over %0d sets",
+        cycle, sets_checked - tp_start_sets, cycle - tp_start_cycle, budget_worst, budget_samples);
+    if (budget_samples < 100) fail("too few stride-2 budget samples");
 
     for (int n = 0; n < 20; n++) step();
     $display("ktx test: %0d passes, %0d sets and %0d sums checked", passes_accepted, sets_checked,
@@ -946,6 +1128,13 @@ module tb_pnp_ktx;
     $display("ktx test: sets by mode: direct %0d, F(2x2) %0d, depthwise %0d, 1x1 %0d, matmul %0d",
              mode_count[MODE_DIRECT], mode_count[MODE_WINO2], mode_count[MODE_DW],
              mode_count[MODE_CONV1], mode_count[MODE_MATMUL]);
+    $display(
+        "ktx test: %0d stride-2 sets (phases %0d %0d %0d %0d), %0d sums closed, weights from %0d to %0d",
+        phase_sets, phase_count[0], phase_count[1], phase_count[2], phase_count[3], phase_sums,
+        phase_min, phase_max);
+    if ((phase_sets < 100) || (phase_sums < 20) || (phase_min != -PHASE_MAX) || (phase_max < 508)) begin
+      fail("too few stride-2 sets or sums, or the extreme weights were not reached");
+    end
     if ((sets_checked < 200) || (sums_checked < 50) || (budget_samples < 100)) begin
       fail("too few sets, sums or budget samples were checked");
     end
