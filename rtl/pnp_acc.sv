@@ -258,9 +258,17 @@ module pnp_acc
 
   always_comb begin
     if (!jobq_r[jobq_start_r].fp16) begin
-      start_form = (start_mode == MODE_WINO2) ? FORM_QUAD : FORM_LINE;
+      if (start_mode != MODE_WINO2) begin
+        start_form = FORM_LINE;
+      end else if (jobq_r[jobq_start_r].stride2) begin
+        start_form = FORM_S2;
+      end else begin
+        start_form = FORM_QUAD;
+      end
     end else if (start_mode == MODE_WINO4) begin
       start_form = FORM_FP_F4;
+    end else if (start_mode == MODE_WINO2 && jobq_r[jobq_start_r].stride2) begin
+      start_form = FORM_FP_S2;
     end else if (start_mode == MODE_WINO2) begin
       start_form = FORM_FP_F2;
     end else begin
@@ -367,7 +375,7 @@ module pnp_acc
   end
 
   // Route the head row by format; one transform drains before the other starts
-  assign head_int = (rowq_count_r != '0) && (rowq_head.form inside {FORM_LINE, FORM_QUAD});
+  assign head_int = (rowq_count_r != '0) && (rowq_head.form inside {FORM_LINE, FORM_QUAD, FORM_S2});
   assign head_fp = (rowq_count_r != '0) && !head_int;
   assign fpx_valid = head_fp & ~intx_busy &
       ((rowq_head.form != FORM_FP_F4) || (rowq_count_r >= (ROWQ_AW + 1)'(3)));
@@ -532,11 +540,13 @@ module pnp_acc
   a_job_order :
   assert property (p_job_order);
 
-  // F(4x4) is FP16 only, with at most one round of tiles
+  // F(4x4) is FP16 and stride 1 only, with at most one round of tiles.
+  // Stride-2 F(2x2) takes whole batches of 64 tiles like F(2x2).
   property p_job_tiles;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
     job_push |-> i_job.tiles != '0 && i_job.tiles <= 7'(ACC_ROWS) &&
-      (i_job.mode != MODE_WINO4 || i_job.fp16 && i_job.tiles <= 7'(ROUND_ROWS));
+      (i_job.mode != MODE_WINO4 ||
+       i_job.fp16 && !i_job.stride2 && i_job.tiles <= 7'(ROUND_ROWS));
   endproperty
   a_job_tiles :
   assert property (p_job_tiles);

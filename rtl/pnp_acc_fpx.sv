@@ -24,6 +24,8 @@ module pnp_acc_fpx
   logic [BEAT_W-1:0] beat_last;
   logic [1:0] out_x;
   logic [1:0] out_y;
+  logic [1:0] s2_x_r;
+  logic [1:0] s2_y_r;
   logic row_off;
   logic col_off;
   coef_t [SLOTS_1D-1:0] row_coef;
@@ -65,8 +67,36 @@ module pnp_acc_fpx
         out_y = {1'b0, beat_r[1]};
         beat_last = BEAT_W'(3);
       end
+      FORM_FP_S2: begin
+        out_x = s2_x_r;
+        out_y = s2_y_r;
+        beat_last = BEAT_W'(8);
+      end
       default: ;
     endcase
+  end
+
+  // Walk the 3x3 stride-2 tile row by row
+  // The place is kept in registers, so that no division of the beat count
+  // sits in front of the term selection.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_x_r <= '0;
+      s2_y_r <= '0;
+    end else if (i_clear) begin
+      s2_x_r <= '0;
+      s2_y_r <= '0;
+    end else if (load && head.form == FORM_FP_S2) begin
+      if (o_pop) begin
+        s2_x_r <= '0;
+        s2_y_r <= '0;
+      end else if (s2_x_r == 2'd2) begin
+        s2_x_r <= '0;
+        s2_y_r <= s2_y_r + 1'b1;
+      end else begin
+        s2_x_r <= s2_x_r + 1'b1;
+      end
+    end
   end
 
   // Coefficients of the 5x5 term slots
@@ -99,7 +129,7 @@ module pnp_acc_fpx
               if (row_off == 1'(ro) && col_off == 1'(co)) begin
                 if (head.form == FORM_FP_F4 && u + ro < 6 && v + co < 6) begin
                   value = i_rows[(6*(u+ro)+v+co)/ROUND_ROWS].data[(6*(u+ro)+v+co)%ROUND_ROWS][l][31:0];
-                end else if (head.form == FORM_FP_F2 && u < 3 && v < 3) begin
+                end else if (head.form inside {FORM_FP_F2, FORM_FP_S2} && u < 3 && v < 3) begin
                   value = head.data[4*(u+ro)+v+co][l][31:0];
                 end
               end
@@ -212,10 +242,18 @@ module pnp_acc_fpx
   // Only FP16 rows reach this transform, a tile's rows together
   property p_fp_head;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    i_valid |-> head.form inside {FORM_FP_LINE, FORM_FP_F2, FORM_FP_F4};
+    i_valid |-> head.form inside {FORM_FP_LINE, FORM_FP_F2, FORM_FP_F4, FORM_FP_S2};
   endproperty
   a_fp_head :
   assert property (p_fp_head);
+
+  // The stride-2 place follows the beat count
+  property p_s2_place;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    head.form == FORM_FP_S2 |-> 4'(s2_y_r) * 4'd3 + 4'(s2_x_r) == beat_r && s2_x_r != 2'd3;
+  endproperty
+  a_s2_place :
+  assert property (p_s2_place);
 
   property p_tile_rows;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)

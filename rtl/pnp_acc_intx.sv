@@ -25,16 +25,24 @@ module pnp_acc_intx
   localparam int unsigned BEATS_PER_ROW = GROUPS / DRAIN_PX;
   localparam int unsigned BEAT_AW = $clog2(BEATS_PER_ROW);
 
+  localparam int unsigned S2_ROWS = 3;
+
   localparam int unsigned XF_W = ACC_W + 2;
   typedef logic signed [XF_W-1:0] xf_t;
   typedef xf_t [2*DRAIN_PX-1:0][LANES-1:0] xf_row_t;
 
   logic [BEAT_AW-1:0] beat_r;
+  logic [S2_ROWS-1:0] s2_row_r;
+  logic head_quad;
+  logic head_s2;
+  xf_t [3:0][LANES-1:0] s2_col;
   logic x1_valid_r;
   xf_row_t x1_data_r;
   logic [OX_W-1:0] x1_x_r;
   logic [OY_W-1:0] x1_y_r;
   logic x1_quad_r;
+  logic x1_s2_r;
+  logic x1_line_r;
   logic x1_first_r;
   logic x1_last_r;
   logic [JOBQ_AW-1:0] x1_slot_r;
@@ -54,23 +62,65 @@ module pnp_acc_intx
   acc_t [DRAIN_PX-1:0][LANES-1:0] x2_data;
 
   // Stage one: pick a row beat, or the column pass of A^T M A
+  // A stride-2 tile gives one output row a beat, so its column pass takes row
+  // s2_row_r of A'^T. The one-hot row register steers the operands, to keep
+  // the row choice out of the adders' path. It rests at row 0, whose sums
+  // M0+M1+M2 are also the first row of the F(2x2) column pass.
+  // The stride-2 sums T0..T3 are placed as T0, T1, T2, 0 and T1, T2, T3, so
+  // the F(2x2) row pass of stage two, the longest path of the unit, gives the
+  // three pixels unchanged.
+  assign head_quad = i_head.form == FORM_QUAD;
+  assign head_s2 = i_head.form == FORM_S2;
   assign x2_ready = ~x2_valid_r | i_ready;
   assign x1_ready = ~x1_valid_r | x2_ready;
   assign x1_load = i_valid & x1_ready;
-  assign o_pop = x1_load & ((i_head.form == FORM_QUAD) | (beat_r == BEAT_AW'(BEATS_PER_ROW - 1)));
+  assign o_pop = x1_load & (head_quad | (head_s2 ? s2_row_r[S2_ROWS-1] :
+      (beat_r == BEAT_AW'(BEATS_PER_ROW - 1))));
+
+  // Form the column pass of rows M0+M1+M2, M1-M2 and M1+M2+M3
+  always_comb begin
+    for (int c = 0; c < 4; c++) begin
+      for (int l = 0; l < LANES; l++) begin
+        xf_t m0;
+        xf_t m1;
+        xf_t m2;
+        xf_t m3;
+        xf_t left;
+        xf_t right;
+        m0 = XF_W'(i_head.data[c][l]);
+        m1 = XF_W'(i_head.data[4+c][l]);
+        m2 = XF_W'(i_head.data[8+c][l]);
+        m3 = XF_W'(i_head.data[12+c][l]);
+        left = ({XF_W{s2_row_r[0]}} & m0) | ({XF_W{s2_row_r[1]}} & ~m2) |
+            ({XF_W{s2_row_r[2]}} & m2);
+        right = ({XF_W{s2_row_r[0]}} & m2) | ({XF_W{s2_row_r[2]}} & m3);
+        s2_col[c][l] = m1 + left + right + XF_W'(s2_row_r[1]);
+      end
+    end
+  end
 
   always_comb begin
     x1_data = '0;
-    if (i_head.form == FORM_QUAD) begin
+    if (head_quad || head_s2) begin
+      for (int c = 0; c < 4; c++) begin
+        x1_data[c] = s2_col[c];
+      end
+    end
+    if (head_s2) begin
+      x1_data[3] = '0;
+      for (int c = 0; c < 3; c++) begin
+        x1_data[4+c] = s2_col[1+c];
+      end
+    end
+    if (head_quad) begin
       for (int c = 0; c < 4; c++) begin
         for (int l = 0; l < LANES; l++) begin
-          x1_data[c][l] = XF_W'(i_head.data[c][l]) + XF_W'(i_head.data[4+c][l])
-              + XF_W'(i_head.data[8+c][l]);
           x1_data[4+c][l] = XF_W'(i_head.data[4+c][l]) - XF_W'(i_head.data[8+c][l])
               - XF_W'(i_head.data[12+c][l]);
         end
       end
-    end else begin
+    end
+    if (!head_quad && !head_s2) begin
       for (int p = 0; p < DRAIN_PX; p++) begin
         for (int l = 0; l < LANES; l++) begin
           x1_data[p][l] = XF_W'(i_head.data[DRAIN_PX*beat_r+p][l]);
@@ -82,13 +132,18 @@ module pnp_acc_intx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       beat_r <= '0;
+      s2_row_r <= S2_ROWS'(1);
       x1_valid_r <= 1'b0;
     end else if (i_clear) begin
       beat_r <= '0;
+      s2_row_r <= S2_ROWS'(1);
       x1_valid_r <= 1'b0;
     end else begin
-      if (x1_load && i_head.form != FORM_QUAD) begin
-        beat_r <= beat_r + 1'b1;
+      if (x1_load && !head_quad) begin
+        beat_r <= o_pop ? '0 : beat_r + 1'b1;
+      end
+      if (x1_load && head_s2) begin
+        s2_row_r <= o_pop ? S2_ROWS'(1) : {s2_row_r[S2_ROWS-2:0], 1'b0};
       end
       if (x1_ready) begin
         x1_valid_r <= x1_load;
@@ -99,10 +154,12 @@ module pnp_acc_intx
   always_ff @(posedge i_clk) begin
     if (x1_load) begin
       x1_data_r <= x1_data;
-      x1_x_r <= i_head.ox + OX_W'((i_head.form == FORM_QUAD) ? 0 : DRAIN_PX * beat_r);
-      x1_y_r <= i_head.oy;
-      x1_quad_r <= i_head.form == FORM_QUAD;
-      x1_first_r <= i_head.first & ((i_head.form == FORM_QUAD) | (beat_r == '0));
+      x1_x_r <= i_head.ox + OX_W'((head_quad || head_s2) ? 0 : DRAIN_PX * beat_r);
+      x1_y_r <= i_head.oy + OY_W'(head_s2 ? beat_r : 0);
+      x1_quad_r <= head_quad;
+      x1_s2_r <= head_s2;
+      x1_line_r <= !head_quad && !head_s2;
+      x1_first_r <= i_head.first & (head_quad | (beat_r == '0));
       x1_last_r <= i_head.last & o_pop;
       x1_slot_r <= i_head.slot;
     end
@@ -119,7 +176,11 @@ module pnp_acc_intx
         x2_data[2*r+1][l] = ACC_W'(y >>> 2);
       end
     end
-    if (!x1_quad_r) begin
+
+    if (x1_s2_r) begin
+      x2_data[3] = '0;
+    end
+    if (x1_line_r) begin
       for (int p = 0; p < DRAIN_PX; p++) begin
         for (int l = 0; l < LANES; l++) begin
           x2_data[p][l] = ACC_W'(x1_data_r[p][l]);
@@ -177,10 +238,19 @@ module pnp_acc_intx
   // A head row of another form never reaches this transform
   property p_int_form;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    i_valid |-> i_head.form inside {FORM_LINE, FORM_QUAD};
+    i_valid |-> i_head.form inside {FORM_LINE, FORM_QUAD, FORM_S2};
   endproperty
   a_int_form :
   assert property (p_int_form);
+
+  // The stride-2 row register is one-hot, starts each tile at row 0 and
+  // rests there under every other form
+  property p_s2_row;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    head_s2 ? s2_row_r == S2_ROWS'(1 << beat_r) : s2_row_r == S2_ROWS'(1);
+  endproperty
+  a_s2_row :
+  assert property (p_s2_row);
 `endif
 
 endmodule

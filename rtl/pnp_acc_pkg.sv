@@ -27,7 +27,9 @@ package pnp_acc_pkg;
     FORM_QUAD    = 3'd1,
     FORM_FP_LINE = 3'd2,
     FORM_FP_F2   = 3'd3,
-    FORM_FP_F4   = 3'd4
+    FORM_FP_F4   = 3'd4,
+    FORM_S2      = 3'd5,
+    FORM_FP_S2   = 3'd6
   } form_e;
 
   // Drained row waiting for an output transform
@@ -77,6 +79,9 @@ package pnp_acc_pkg;
       FORM_FP_F2: begin
         c = '{valid: u <= 2, shift: 2'd0, sign: a[0] && u >= 1};
       end
+      FORM_FP_S2: begin
+        c = '{valid: (a == 2'd1) ? u <= 1 : u <= 2, shift: 2'd0, sign: a == 2'd1 && u == 1};
+      end
       default: begin
         c = '{valid: u == 0, shift: 2'd0, sign: 1'b0};
       end
@@ -88,6 +93,7 @@ package pnp_acc_pkg;
     case (form)
       FORM_FP_F4: return a != 2'd0;
       FORM_FP_F2: return a[0];
+      FORM_FP_S2: return a != 2'd0;
       default: return 1'b0;
     endcase
   endfunction

@@ -78,7 +78,8 @@ function automatic logic [$bits(step_t)-1:0] random_step_bits();
 endfunction
 
 // Random field values for the parts of a job that the accumulator only echoes
-function automatic job_t random_job(logic buffer, mode_e mode, logic fp16, int tiles);
+function automatic job_t random_job(logic buffer, mode_e mode, logic fp16, logic stride2,
+                                    int tiles);
   job_t j;
   logic [$bits(job_t)-1:0] raw;
   for (int i = 0; i < $bits(job_t); i += 32) begin
@@ -88,6 +89,7 @@ function automatic job_t random_job(logic buffer, mode_e mode, logic fp16, int t
   j.buffer = buffer;
   j.mode = mode;
   j.fp16 = fp16;
+  j.stride2 = stride2;
   j.tiles = 7'(tiles);
   return j;
 endfunction

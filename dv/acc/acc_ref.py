@@ -3,8 +3,10 @@
 
 The expected beats come from this file's own reference of the FP16 numerics
 (FP32 read-modify-write in NumPy float32, the output transform as a fused sum
-in exact integers) and of the INT8 accumulation. The FP16 testbench runs it at
-the start of each test; the files go to --out and are never committed.
+in exact integers) and of the INT8 accumulation. INT8 stride-2 F(2x2) layers
+built from raw inputs and kernels take their expected pixels from a direct
+stride-2 convolution of the same data. The FP16 testbench runs it at the start
+of each test; the files go to --out and are never committed.
 """
 import argparse
 import os
@@ -27,6 +29,12 @@ FSUM_G = 3
 QNAN32 = 0x7FC00000
 
 AT2 = [[1, 1, 1, 0], [0, 1, -1, -1]]
+AT3 = [[1, 1, 1, 0], [0, 1, -1, 0], [0, 1, 1, 1]]
+
+# Stride-2 F(2x2): F(3x3,2x2) on the four phases, with 2G' for INT8
+BT3 = [[1, 0, -1, 0], [0, 1, 1, 0], [0, -1, 1, 0], [0, -1, 0, 1]]
+G3X2 = [[2, 0], [1, 1], [1, -1], [0, 2]]
+PHASES = 4
 AT4 = [[1, 1, 1, 1, 1, 0], [0, 1, -1, 2, -2, 0], [0, 1, 1, 4, 4, 0], [0, 1, -1, 8, -8, 1]]
 
 # Named vector sets: profile, data seed, accumulations
@@ -41,6 +49,10 @@ VECTOR_SETS = {
     "acc_fp_direct": ("direct", 108, 12),
     "acc_fp_mixed": ("mixed", 109, 24),
     "acc_fp_directed": ("directed", 110, 8),
+    "acc_fp_s2": ("s2", 111, 24),
+    "acc_fp_s2_directed": ("s2_directed", 112, 7),
+    "acc_s2_int": ("s2_int", 113, 16),
+    "acc_s2_bounds": ("s2_bounds", 114, 8),
 }
 
 FP32_MAX = 0x7F7FFFFF
@@ -81,6 +93,59 @@ DIRECTED = [
     (MODE_WINO2, 2, 1),   # NaN at a tile corner, infinities of both signs
     (MODE_WINO4, 1, 1),   # infinities read by one output each
 ]
+
+
+# Directed stride-2 accumulations: tiles, input blocks (four phase passes each)
+DIRECTED_S2 = [
+    (3, 1),  # NaN at tile corners
+    (4, 1),  # infinities of both signs
+    (3, 1),  # signed zeros
+    (3, 1),  # subnormals
+    (3, 1),  # cancellation in the transform
+    (2, 1),  # cancellation in the accumulation
+    (2, 1),  # overflow of the transform
+]
+
+
+def directed_s2_value(case, index, tile, pos, lane, entry, rng):
+    """Bits of one psum of a directed stride-2 accumulation, or None for a random one.
+
+    Pass 0 writes the value under test; later passes add -0, which keeps every
+    entry as it is, or the values that the case itself needs.
+    """
+    if case == 5:
+        if index == 1:
+            return entry ^ NEG
+        return NEG if index == 3 or (index == 2 and tile == 1) else None
+    if index > 0:
+        return None if case == 1 else NEG
+    if case == 0:
+        corners = {0: {0: 0x7FC00000}, 1: {15: 0x7F800001 + lane}, 2: {3: 0x7FC00000, 12: 0xFFC00123}}
+        return corners.get(tile, {}).get(pos)
+    if case == 1:
+        spots = {0: {5: FP32_INF}, 1: {10: NEG | FP32_INF}, 2: {6: FP32_INF, 9: FP32_INF},
+                 3: {0: FP32_INF, 15: NEG | FP32_INF}}
+        return spots[tile].get(pos)
+    if case == 2:
+        if tile == 0:
+            return NEG
+        return (NEG if (pos + lane) % 2 else 0) if tile == 1 else 0
+    if case == 3:
+        if tile == 0:
+            return 1 | (NEG if lane >= 4 and pos % 3 == 0 else 0)
+        if tile == 1:
+            return int(rng.integers(1, 1 << 23)) | (NEG if rng.random() < 0.5 else 0)
+        return 0x007FFFFF | (NEG if pos in (5, 10) and lane % 2 else 0)
+    if case == 4:
+        base = 0x3F800000 + lane * 0x00123457
+        if tile == 0:
+            return base
+        if tile == 1:
+            return base + int(rng.integers(-2, 3))
+        return base | (NEG if (pos // 4 + pos % 4) % 2 else 0)
+    if case == 6:
+        return FP32_MAX if tile == 0 else FP32_MAX | (NEG if pos % 2 else 0)
+    return None
 
 
 def directed_value(case, index, tile, pos, lane, rng):
@@ -210,6 +275,45 @@ def wrap(value, bits):
     return value - (1 << bits) if value >> (bits - 1) else value
 
 
+def s2_transform(m, a, b):
+    """Exact INT8 stride-2 output (A'^T M A')[a][b] before the division by 4."""
+    return sum(AT3[a][i] * m[i][j] * AT3[b][j] for i in range(4) for j in range(4))
+
+
+def s2_layer(g, d, repeat):
+    """Stride-2 F(2x2) psums of an INT8 layer and its direct stride-2 output.
+
+    g holds the 3x3 kernels (blocks, outputs, inputs) and d the 7x7 input
+    patches (blocks, tiles, inputs). Each step stands for repeat input blocks
+    with the same data. Returns the psums (blocks, phases, tiles, outputs, 16)
+    and the direct output (tiles, outputs, 3, 3).
+    """
+    bt = np.array(BT3, dtype=np.int64)
+    gt = np.array(G3X2, dtype=np.int64)
+    blocks, tiles = d.shape[0], d.shape[1]
+    padded = np.zeros(d.shape[:3] + (8, 8), dtype=np.int64)
+    padded[..., :7, :7] = d
+    psums = np.zeros((blocks, PHASES, tiles, LANES, GROUPS), dtype=np.int64)
+    for phase in range(PHASES):
+        p, q = phase // 2, phase % 2
+        sub = np.zeros(g.shape[:3] + (2, 2), dtype=np.int64)
+        for a in range(2):
+            for b in range(2):
+                if 2 * a + p <= 2 and 2 * b + q <= 2:
+                    sub[..., a, b] = g[..., 2 * a + p, 2 * b + q]
+        u = gt @ sub @ gt.T
+        v = bt @ padded[..., p::2, q::2] @ bt.T
+        assert np.abs(u).max() <= 512 and np.abs(v).max() <= 512
+        prod = np.einsum("boixy,btixy->btoxy", u, v)
+        psums[:, phase] = repeat * prod.reshape(blocks, tiles, LANES, GROUPS)
+    direct = np.zeros((tiles, LANES, 3, 3), dtype=np.int64)
+    for y in range(3):
+        for x in range(3):
+            window = d[:, :, :, 2 * y:2 * y + 3, 2 * x:2 * x + 3]
+            direct[:, :, y, x] = repeat * np.einsum("boikl,btikl->to", g, window)
+    return psums, direct
+
+
 # Self-check against NumPy: a fused sum of two terms is the IEEE sum
 def self_check(rng, count):
     failures = 0
@@ -275,6 +379,7 @@ class Builder:
         self.fp_steps = 0
         self.int_steps = 0
         self.kinds = {}
+        self.peaks = []
 
     def idle(self, buffer, last=False, fp16=True):
         self.stim.append(f"S 1 {int(fp16)} {buffer} 0 0 {int(last)} 0 0")
@@ -311,6 +416,20 @@ class Builder:
             return vals
         kind = {"f4": "clean", "f4_stale": "clean", "xform": "specials", "direct": "specials",
                 "mixed": "clean"}.get(profile, profile)
+        if profile == "s2_directed":
+            vals = random_fp32(self.rng, GROUPS * LANES, "clean", centre)
+            entry = self.acc[buffer][row]
+            for g in range(GROUPS):
+                for lane in range(LANES):
+                    value = directed_s2_value(self.count, index, row, g, lane, entry[g][lane], self.rng)
+                    if value is not None:
+                        vals[g * LANES + lane] = value
+            return vals
+        if profile == "s2":
+            if self.count % 3 == 2:
+                # Near magnitudes, so the transform cancels
+                return random_fp32(self.rng, GROUPS * LANES, "clean", centre, 2)
+            kind = "specials" if self.count % 3 == 0 else "random"
         if profile == "directed":
             vals = random_fp32(self.rng, GROUPS * LANES, "clean", centre)
             tile, base = (row % ROUND_ROWS, row // ROUND_ROWS * ROUND_ROWS) if mode == MODE_WINO4 else (row, 0)
@@ -329,7 +448,7 @@ class Builder:
             # Near magnitudes, so the transform cancels; small ones give subnormal sums
             return random_fp32(self.rng, GROUPS * LANES, "clean", centre, 2)
         vals = random_fp32(self.rng, GROUPS * LANES, kind, centre)
-        if add and profile in ("cancel", "random", "f4"):
+        if add and profile in ("cancel", "random", "f4", "s2"):
             # Cancel some entries exactly, or nearly, to reach zero and tiny sums
             share = 0.5 if profile == "cancel" else 0.1
             entry = self.acc[buffer][row]
@@ -343,8 +462,8 @@ class Builder:
                         vals[g * LANES + lane] = ((old ^ 0x80000000) + near) & 0xFFFFFFFF
         return vals
 
-    def accumulation(self, profile, buffer, mode, fp16, tiles, blocks):
-        self.stim.append(f"A {buffer} {mode} {int(fp16)} {tiles}")
+    def accumulation(self, profile, buffer, mode, fp16, tiles, blocks, stride2=False):
+        self.stim.append(f"A {buffer} {mode} {int(fp16)} {tiles} {int(stride2)}")
         origin = [(int(self.rng.integers(1 << 13)), int(self.rng.integers(1 << 11)))
                   for _ in range(tiles)]
         centre = int(self.rng.integers(60, 200))
@@ -354,6 +473,8 @@ class Builder:
             passes = [(ib, r) for ib in range(blocks) for r in range(3)]
         elif mode in (MODE_DIRECT, MODE_DW):
             passes = [(k, 0) for k in range(blocks * 9)]
+        elif mode == MODE_WINO2 and stride2:
+            passes = [(k, 0) for k in range(blocks * PHASES)]
         else:
             passes = [(k, 0) for k in range(blocks)]
         pad_last = self.rng.random() < 0.2
@@ -368,7 +489,110 @@ class Builder:
                 self.step(buffer, row, add, last, ox, oy, vals, fp16)
         if pad_last:
             self.idle(buffer, last=True, fp16=fp16)
-        self.drain(buffer, mode, fp16, tiles, origin)
+        self.drain(buffer, mode, fp16, tiles, origin, stride2)
+        self.count += 1
+
+    def s2_int_accumulation(self, buffer, tiles, blocks, kind):
+        """An INT8 stride-2 layer, expected from its direct stride-2 convolution."""
+        self.stim.append(f"A {buffer} {MODE_WINO2} 0 {tiles} 1")
+        rng = self.rng
+        origin = [(int(rng.integers(1 << 13)), int(rng.integers(1 << 11))) for _ in range(tiles)]
+        gshape = (blocks, LANES, LANES, 3, 3)
+        dshape = (blocks, tiles, LANES, 7, 7)
+        if kind == "random":
+            g = rng.integers(-128, 128, gshape)
+            d = rng.integers(-128, 128, dshape)
+        elif kind == "extreme":
+            g = rng.choice([-128, 127], gshape, p=[0.7, 0.3])
+            d = rng.choice([-128, 127], dshape)
+        else:
+            # Weights of -128 on constant inputs give the largest sums of either sign
+            g = np.full(gshape, -128)
+            d = np.full(dshape, -128)
+            d[:, 1::3] = 127
+            checker = (np.add.outer(np.arange(7), np.arange(7)) % 2).astype(bool)
+            d[:, 2::3, :, checker] = 127
+        g = g.astype(np.int64)
+        d = d.astype(np.int64)
+
+        # Let each step stand for several input blocks, up to 8,192 input channels
+        repeat = 1
+        if kind != "random":
+            peak = int(np.abs(s2_layer(g, d, 1)[0]).max())
+            while 2 * repeat * peak < 1 << 31 and 2 * repeat * blocks * LANES <= 8192:
+                repeat *= 2
+        psums, direct = s2_layer(g, d, repeat)
+        order = [int(t) for t in rng.permutation(tiles)]
+        for block in range(blocks):
+            for phase in range(PHASES):
+                for position, t in enumerate(order):
+                    add = block > 0 or phase > 0
+                    last = block == blocks - 1 and phase == PHASES - 1 and position == tiles - 1
+                    vals = [int(psums[block, phase, t, o, pos]) & 0xFFFFFFFF
+                            for pos in range(GROUPS) for o in range(LANES)]
+                    self.step(buffer, t, add, last, origin[t][0], origin[t][1], vals, False)
+        peak_m = max(abs(v) for t in range(tiles) for row in self.acc[buffer][t] for v in row)
+        self.peaks.append((kind, blocks * LANES * repeat, peak_m, int(np.abs(direct).max()),
+                           int((direct < 0).sum())))
+        expected = [[[[int(direct[t, o, r, c]) for c in range(3)] for r in range(3)] for o in range(LANES)]
+                    for t in range(tiles)]
+        self.drain(buffer, MODE_WINO2, False, tiles, origin, True, expected)
+        self.count += 1
+
+    def s2_bounds_accumulation(self, buffer, tiles, blocks):
+        """INT8 stride-2 sums at the accumulator bound, transformed near 2^36.2."""
+        self.stim.append(f"A {buffer} {MODE_WINO2} 0 {tiles} 1")
+        rng = self.rng
+        origin = [(int(rng.integers(1 << 13)), int(rng.integers(1 << 11))) for _ in range(tiles)]
+        passes = blocks * PHASES
+        top = (1 << 33) - (1 << 14)
+        sign11 = [1 if AT3[1][i] * AT3[1][j] >= 0 else -1 for i in range(4) for j in range(4)]
+        target = np.zeros((tiles, LANES, GROUPS), dtype=np.int64)
+        for t in range(tiles):
+            for lane in range(LANES):
+                low = rng.integers(0, 1 << 12, GROUPS)
+                if lane < 2:
+                    signs = np.full(GROUPS, 1 - 2 * lane)
+                    mags = top - low
+                elif lane < 4:
+                    signs = np.array(sign11) * (1 if lane == 2 else -1)
+                    mags = top - low
+                else:
+                    signs = rng.choice([-1, 1], GROUPS)
+                    mags = rng.integers(1 << 31, top + 1, GROUPS)
+                target[t, lane] = signs * mags
+        parts = np.zeros((passes, tiles, LANES, GROUPS), dtype=np.int64)
+        base = target // passes
+        parts[:] = base
+        parts[-1] += target - base * passes
+        jitter = rng.integers(-(1 << 9), 1 << 9, (passes - 1, tiles, LANES, GROUPS))
+        parts[:-1] += jitter
+        parts[-1] -= jitter.sum(axis=0)
+        assert np.abs(parts).max() < 1 << 31
+        order = [int(t) for t in rng.permutation(tiles)]
+        for k in range(passes):
+            for position, t in enumerate(order):
+                last = k == passes - 1 and position == tiles - 1
+                vals = [int(parts[k, t, lane, pos]) & 0xFFFFFFFF for pos in range(GROUPS) for lane in range(LANES)]
+                self.step(buffer, t, k > 0, last, origin[t][0], origin[t][1], vals, False)
+
+        # Expected pixels: A'^T M A' as a matrix product, then the arithmetic shift
+        at = np.array(AT3, dtype=object)
+        expected = []
+        peak_y = 0
+        remainders = 0
+        for t in range(tiles):
+            per_lane = []
+            for lane in range(LANES):
+                m = np.array([[int(target[t, lane, 4 * i + j]) for j in range(4)] for i in range(4)], dtype=object)
+                y = at.dot(m).dot(at.T)
+                peak_y = max(peak_y, max(abs(v) for v in y.flat))
+                remainders += sum(1 for v in y.flat if v < 0 and v % 4)
+                per_lane.append([[y[r][c] >> 2 for c in range(3)] for r in range(3)])
+            expected.append(per_lane)
+        assert peak_y < 1 << 37
+        self.peaks.append(("bounds", 0, int(np.abs(target).max()), peak_y, remainders))
+        self.drain(buffer, MODE_WINO2, False, tiles, origin, True, expected)
         self.count += 1
 
     def classify(self, bits):
@@ -383,12 +607,28 @@ class Builder:
             kind = "normal"
         self.kinds[kind] = self.kinds.get(kind, 0) + 1
 
-    def drain(self, buffer, mode, fp16, tiles, origin):
+    def drain(self, buffer, mode, fp16, tiles, origin, stride2=False, expected=None):
         beats = []
         acc = self.acc[buffer]
         for t in range(tiles):
             ox, oy = origin[t]
-            if not fp16 and mode == MODE_WINO2:
+            if not fp16 and mode == MODE_WINO2 and stride2:
+                rows = [[[0] * LANES for _ in range(4)] for _ in range(3)]
+                for lane in range(LANES):
+                    m = [[acc[t][4 * i + c][lane] for c in range(4)] for i in range(4)]
+                    for r in range(3):
+                        for c in range(3):
+                            y = s2_transform(m, r, c)
+                            rows[r][c][lane] = wrap(wrap(y, ACC_W + 2) >> 2, ACC_W)
+                            if expected is not None:
+                                # The sums stay inside the bound, so nothing wraps
+                                if y >> 2 != expected[t][lane][r][c] or not -(1 << 37) <= y < 1 << 37:
+                                    sys.exit(f"acc_ref: tile {t} lane {lane} pixel ({r}, {c}): transform {y}, "
+                                             f"expected {expected[t][lane][r][c]} times 4")
+                                rows[r][c][lane] = expected[t][lane][r][c]
+                for r in range(3):
+                    beats.append((0, ox, oy + r, 0, rows[r]))
+            elif not fp16 and mode == MODE_WINO2:
                 data = [[0] * LANES for _ in range(4)]
                 for lane in range(LANES):
                     m = [[acc[t][4 * i + c][lane] for c in range(4)] for i in range(4)]
@@ -404,6 +644,12 @@ class Builder:
             elif mode in DIRECT_MODES:
                 for g in range(GROUPS):
                     beats.append((1, ox + g, oy, 0, [acc[t][g][:]] + [[0] * LANES] * 3))
+            elif mode == MODE_WINO2 and stride2:
+                for dy in range(3):
+                    for dx in range(3):
+                        px = [output_pixel([[acc[t][4 * i + j][lane] for j in range(4)] for i in range(4)],
+                                           AT3, dy, dx) for lane in range(LANES)]
+                        beats.append((1, ox + dx, oy + dy, 0, [px] + [[0] * LANES] * 3))
             elif mode == MODE_WINO2:
                 for dy in range(2):
                     for dx in range(2):
@@ -435,7 +681,26 @@ class Builder:
 
 
 def plan(profile, rng, number):
-    """Mode, format, tiles and input blocks of accumulation number."""
+    """Mode, format, tiles, input blocks and stride flag of accumulation number."""
+    fp16 = True
+    if profile == "s2_directed":
+        tiles, blocks = DIRECTED_S2[number]
+        return MODE_WINO2, fp16, tiles, blocks, True
+    if profile == "s2":
+        # Stride-2 F(2x2) in both formats, among F(2x2) and direct stride 2
+        mode, fp16, stride2 = [(MODE_WINO2, True, True), (MODE_WINO2, True, True), (MODE_WINO2, True, False),
+                               (MODE_WINO2, False, True), (MODE_DIRECT, True, True),
+                               (MODE_WINO2, True, True)][number % 6]
+        tiles = int(rng.choice([1, 2, 3, 64, int(rng.integers(1, 65))]))
+        blocks = int(rng.integers(1, 3))
+        if mode == MODE_DIRECT:
+            blocks, tiles = 1, min(tiles, 24)
+        return mode, fp16, tiles, blocks, stride2
+    return plan_stride1(profile, rng, number) + (False,)
+
+
+def plan_stride1(profile, rng, number):
+    """Mode, format, tiles and input blocks of a stride-1 accumulation."""
     fp16 = True
     if profile in ("f4", "f4_stale"):
         if profile == "f4_stale" and number % 3 == 0:
@@ -478,8 +743,17 @@ def build(name, out, tag, data_seed=None):
     rng = np.random.default_rng(seed if data_seed is None else data_seed)
     builder = Builder(rng)
     for n in range(count):
-        mode, fp16, tiles, blocks = plan(profile, rng, n)
-        builder.accumulation(profile, n % 2, mode, fp16, tiles, blocks)
+        if profile == "s2_int":
+            kind = ["worst", "random", "extreme", "random"][n % 4]
+            tiles = int(rng.choice([1, 2, 3, 64, int(rng.integers(1, 65))]))
+            blocks = 2 if kind == "worst" else int(rng.integers(1, 4))
+            builder.s2_int_accumulation(n % 2, tiles, blocks, kind)
+        elif profile == "s2_bounds":
+            tiles = int(rng.choice([1, 3, 64, int(rng.integers(1, 65))]))
+            builder.s2_bounds_accumulation(n % 2, tiles, int(rng.integers(1, 3)))
+        else:
+            mode, fp16, tiles, blocks, stride2 = plan(profile, rng, n)
+            builder.accumulation(profile, n % 2, mode, fp16, tiles, blocks, stride2)
     base = os.path.join(out, name + (f".{tag}" if tag else ""))
     stim = base + ".stim"
     beats = base + ".beats"
@@ -490,7 +764,22 @@ def build(name, out, tag, data_seed=None):
     used = seed if data_seed is None else data_seed
     print(f"{name}: data seed {used}, {count} accumulations, {builder.fp_steps} FP16 and "
           f"{builder.int_steps} INT8 steps, {len(builder.beats) // 2} beats")
-    print(f"{name}: FP32 outputs " + ", ".join(f"{k} {v}" for k, v in sorted(builder.kinds.items())))
+    if builder.kinds:
+        print(f"{name}: FP32 outputs " + ", ".join(f"{k} {v}" for k, v in sorted(builder.kinds.items())))
+    for kind in sorted({peak[0] for peak in builder.peaks}):
+        rows = [peak for peak in builder.peaks if peak[0] == kind]
+        peak_m = max(max(row[2] for row in rows), 1)
+        peak_y = max(max(row[3] for row in rows), 1)
+        negative = sum(row[4] for row in rows)
+        if kind == "bounds":
+            print(f"{name}: {len(rows)} accumulations at the bound, largest |M| 2^{np.log2(peak_m):.2f}, "
+                  f"largest |A'^T M A'| 2^{np.log2(peak_y):.2f}, {negative} negative transforms "
+                  f"not divisible by 4")
+        else:
+            channels = max(row[1] for row in rows)
+            print(f"{name}: {len(rows)} {kind} layers of up to {channels} input channels, largest |M| "
+                  f"2^{np.log2(peak_m):.2f}, largest |output| 2^{np.log2(peak_y):.2f}, "
+                  f"{negative} negative outputs")
 
 
 def main():

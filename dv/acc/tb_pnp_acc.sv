@@ -19,6 +19,7 @@ module tb_pnp_acc;
 
   int accs;
   int clear_every;
+  int s2_pct;
   longint job_start_cycle = 0;
   longint job_cycles = 0;
   bit present_next = 1'b0;
@@ -53,11 +54,41 @@ module tb_pnp_acc;
   // Output transform of the reference: Y = A^T M A, wrapped to 38 bits, divided by 4
   function automatic void push_expected(logic b, job_t j);
     int at[2][4] = '{'{1, 1, 1, 0}, '{0, 1, -1, -1}};
+    int at_s2[3][4] = '{'{1, 1, 1, 0}, '{0, 1, -1, 0}, '{0, 1, 1, 1}};
     beat_t beat;
     longint m[4][4];
     longint y;
     for (int row = 0; row < j.tiles; row++) begin
-      if (j.mode == MODE_WINO2) begin
+      if (j.mode == MODE_WINO2 && j.stride2) begin
+        // Stride 2: three row beats of three pixels, pixel 3 zero
+        for (int r = 0; r < 3; r++) begin
+          beat.quad = 1'b0;
+          beat.x = model_ox[b][row];
+          beat.y = model_oy[b][row] + 11'(r);
+          beat.first = row == 0 && r == 0;
+          beat.last = row == j.tiles - 1 && r == 2;
+          beat.job = j;
+          for (int l = 0; l < LANES; l++) begin
+            for (int i = 0; i < 4; i++) begin
+              for (int c = 0; c < 4; c++) begin
+                m[i][c] = model_acc[b][row][4*i+c][l];
+              end
+            end
+            for (int s = 0; s < 3; s++) begin
+              y = 0;
+              for (int i = 0; i < 4; i++) begin
+                for (int c = 0; c < 4; c++) begin
+                  y += at_s2[r][i] * m[i][c] * at_s2[s][c];
+                end
+              end
+              y = wrap(y, XF_MOD) >>> 2;
+              beat.data[s][l] = ACC_W'(y);
+            end
+            beat.data[3][l] = '0;
+          end
+          expect_q.push_back(beat);
+        end
+      end else if (j.mode == MODE_WINO2) begin
         beat.quad = 1'b1;
         beat.x = model_ox[b][row];
         beat.y = model_oy[b][row];
@@ -125,6 +156,7 @@ module tb_pnp_acc;
   task automatic run_accumulation(int n);
     logic b;
     mode_e mode;
+    logic stride2;
     int tiles;
     int passes;
     int order[$];
@@ -144,6 +176,14 @@ module tb_pnp_acc;
       3: mode = MODE_MATMUL;
       default: mode = MODE_WINO2;
     endcase
+
+    // Stride-2 jobs only where asked, so other runs keep their stimulus
+    stride2 = 1'b0;
+    if (s2_pct > 0) begin
+      if ($urandom_range(99) < s2_pct) mode = MODE_WINO2;
+      stride2 = $urandom_range(1) == 1 || mode == MODE_WINO2;
+      if (mode == MODE_WINO2 && $urandom_range(3) == 0) stride2 = 1'b0;
+    end
     case ($urandom_range(
         3
     ))
@@ -159,7 +199,7 @@ module tb_pnp_acc;
     // Wait for the buffer's previous drain
     while (!buf_free[b]) @(posedge clk);
     buf_free[b] = 1'b0;
-    j = random_job(b, mode, 1'b0, tiles);
+    j = random_job(b, mode, 1'b0, stride2, tiles);
     job_q.push_back(j);
     for (int r = 0; r < tiles; r++) begin
       model_ox[b][r] = 13'($urandom);
@@ -305,8 +345,10 @@ module tb_pnp_acc;
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 30;
     if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 10;
     if (!$value$plusargs("clear_every=%d", clear_every)) clear_every = 0;
-    $display("accumulator test: %0d accumulations, stall %0d%%, gaps %0d%%, clear every %0d", accs,
-             stall_pct, gap_pct, clear_every);
+    if (!$value$plusargs("s2_pct=%d", s2_pct)) s2_pct = 0;
+    $display(
+        "accumulator test: %0d accumulations, stall %0d%%, gaps %0d%%, clear every %0d, stride-2 F(2x2) %0d%%",
+        accs, stall_pct, gap_pct, clear_every, s2_pct);
     start_traffic();
 
     for (int n = 0, k = 0; n < accs; n++, k++) begin

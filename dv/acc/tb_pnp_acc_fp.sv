@@ -29,6 +29,7 @@ module tb_pnp_acc_fp;
     logic buffer;
     mode_e mode;
     logic fp16;
+    logic stride2;
     int tiles;
     int first_step;
     int steps;
@@ -43,6 +44,9 @@ module tb_pnp_acc_fp;
   int fp_jobs_timed = 0;
   int fp_job_beats = 0;
   longint fp_job_cycles = 0;
+  int int_jobs_timed = 0;
+  int int_job_beats = 0;
+  longint int_job_cycles = 0;
   longint job_first_cycle = 0;
   int job_beats = 0;
   int started = 0;
@@ -85,10 +89,18 @@ step_entry_t steps_all[$];
         int buffer;
         int mode;
         int fp16;
-        code = $fscanf(fd, "%d %d %d %d", buffer, mode, fp16, a.tiles);
+        int stride2;
+        code = $fscanf(fd, "%d %d %d %d %d", buffer, mode, fp16, a.tiles, stride2);
+        if (code != 5) begin
+          $display("TEST FAILED: bad accumulation line in %s", path);
+          errors++;
+          $finish;
+          return;
+        end
         a.buffer = 1'(buffer);
         a.mode = mode_e'(mode);
         a.fp16 = 1'(fp16);
+        a.stride2 = 1'(stride2);
         a.first_step = steps_all.size();
         a.steps = 0;
         accums.push_back(a);
@@ -246,7 +258,7 @@ step_entry_t steps_all[$];
         end
       end
 
-      // Time the drain of each FP16 job from its first to its last beat
+      // Time the drain of each job from its first to its last beat
       if (e.first) begin
         job_first_cycle = cycle;
         job_beats = 0;
@@ -256,11 +268,15 @@ step_entry_t steps_all[$];
         fp_jobs_timed++;
         fp_job_beats += job_beats;
         fp_job_cycles += cycle - job_first_cycle + 1;
-        if (check_rate && cycle - job_first_cycle + 1 != longint'(job_beats)) begin
-          $display("TEST FAILED: accumulation %0d drained %0d beats in %0d cycles", e.acc,
-                   job_beats, cycle - job_first_cycle + 1);
-          errors++;
-        end
+      end else if (e.last) begin
+        int_jobs_timed++;
+        int_job_beats += job_beats;
+        int_job_cycles += cycle - job_first_cycle + 1;
+      end
+      if (e.last && check_rate && cycle - job_first_cycle + 1 != longint'(job_beats)) begin
+        $display("TEST FAILED: accumulation %0d drained %0d beats in %0d cycles", e.acc, job_beats,
+                 cycle - job_first_cycle + 1);
+        errors++;
       end
     end
   endtask
@@ -334,7 +350,7 @@ step_entry_t steps_all[$];
       while (!buf_free[a.buffer]) @(posedge clk);
       buf_free[a.buffer] = 1'b0;
       started = n + 1;
-      acc_job[n] = random_job(a.buffer, a.mode, a.fp16, a.tiles);
+      acc_job[n] = random_job(a.buffer, a.mode, a.fp16, a.stride2, a.tiles);
       job_q.push_back(acc_job[n]);
       for (int s = 0; s < a.steps; s++) begin
         step_q.push_back(steps_all[a.first_step+s]);
@@ -356,6 +372,10 @@ step_entry_t steps_all[$];
     if (fp_jobs_timed > 0) begin
       $display("FP16 drain: %0d beats in %0d cycles over %0d jobs", fp_job_beats, fp_job_cycles,
                fp_jobs_timed);
+    end
+    if (int_jobs_timed > 0) begin
+      $display("INT8 drain: %0d beats in %0d cycles over %0d jobs", int_job_beats, int_job_cycles,
+               int_jobs_timed);
     end
     if (errors == 0) begin
       void'($system({"rm -f ", vector_base, ".stim ", vector_base, ".beats"}));
