@@ -106,6 +106,10 @@ module pnp_vpu
   pool_e pack_pool_r;
   logic [15:0] pack_pitch_r;
   logic [10:0] pack_cols_r;
+  logic pack_stride2_r;
+  logic [X_W-1:0] last_tile_x_r;
+  logic pack_row_end_r;
+  logic [10:0] last_tile_col;
 
   // Packing and the output queue
   logic pack_valid;
@@ -301,6 +305,16 @@ module pnp_vpu
     pack_cols_r <= stage_job[LAT-1].tile_cols;
   end
 
+  // Find the first pixel of the last tile of a stride-2 row, 3 * (tile_cols - 1),
+  // a stage ahead, and compare it with the beat's pixel a stage later
+  assign last_tile_col = stage_job[LAT-2].tile_cols - 11'd1;
+
+  always_ff @(posedge i_clk) begin
+    pack_stride2_r <= stage_job[LAT-1].mode == MODE_WINO2 && stage_job[LAT-1].stride2;
+    last_tile_x_r  <= X_W'(last_tile_col) + (X_W'(last_tile_col) << 1);
+    pack_row_end_r <= px_r[LAT-1] == last_tile_x_r;
+  end
+
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < DRAIN_PX; p++) begin
       zp_res_r[p] <= ctx_job[launch_ctx].post.zp_res;
@@ -380,6 +394,9 @@ module pnp_vpu
       .i_pool(pack_pool_r),
       .i_row_pitch(pack_pitch_r),
       .i_tile_cols(pack_cols_r),
+      .i_stride2(pack_stride2_r),
+      .i_odd(px_r[LAT][0]),
+      .i_row_end(pack_row_end_r),
       .o_valid(pack8_valid),
       .o_word_valid(pack8_word_valid),
       .o_addr(pack8_addr),
@@ -524,6 +541,23 @@ module pnp_vpu
   endproperty
   a_one_format :
   assert property (p_one_format);
+
+  // Stride-2 F(2x2) never pools, and its INT8 beats are rows of three pixels
+  property p_stride2_no_pool;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    in_claim && i_drain.job.mode == MODE_WINO2 && i_drain.job.stride2 |->
+      i_drain.job.post.pool == POOL_NONE;
+  endproperty
+  a_stride2_no_pool :
+  assert property (p_stride2_no_pool);
+
+  property p_stride2_rows;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    in_accept && i_drain.job.mode == MODE_WINO2 && i_drain.job.stride2 && !i_drain.job.fp16 |->
+      !i_drain.quad && i_drain.data[DRAIN_PX-1] == '0;
+  endproperty
+  a_stride2_rows :
+  assert property (p_stride2_rows);
 
   property p_clear_when_idle;
     @(posedge i_clk) disable iff (!i_rst_n) i_clear |-> o_idle && !i_drain_valid;

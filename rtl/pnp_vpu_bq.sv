@@ -40,6 +40,7 @@ module pnp_vpu_bq
     beat_t beat;
     logic fp16;
     logic res_en;
+    logic res_odd;
     spad_addr_t res_offset;
   } entry_t;
 
@@ -70,6 +71,7 @@ module pnp_vpu_bq
   logic [AW-1:0] head_idx;
   beat_t head;
   logic head_fp16;
+  logic head_odd;
   logic launch;
   logic format_ok;
   logic last_fp16_r;
@@ -92,6 +94,8 @@ module pnp_vpu_bq
     bq_in.beat.ctx = i_drain.first ? i_claim_ctx : i_in_ctx;
     bq_in.fp16 = i_drain.job.fp16;
     bq_in.res_en = i_drain.job.post.res_en;
+    bq_in.res_odd = ~i_drain.job.fp16 & i_drain.job.stride2 & (i_drain.job.mode == MODE_WINO2)
+        & i_drain.x[0];
     bq_in.res_offset = spad_addr_t'(i_drain.y * i_drain.job.res_region.row_pitch)
         + (i_drain.job.fp16 ? spad_addr_t'(i_drain.x) : spad_addr_t'(i_drain.x[X_W-1:1]));
   end
@@ -205,6 +209,7 @@ module pnp_vpu_bq
   assign head_idx = bq_rd_r[AW-1:0];
   assign head = bq_r[head_idx].beat;
   assign head_fp16 = bq_r[head_idx].fp16;
+  assign head_odd = bq_r[head_idx].res_odd;
   // A beat without residual has both words at once, so it also waits until both
   // request lanes have passed it, or a lagging lane would revisit its slot.
   assign launch = ~bq_empty & (&bq_have_r[head_idx]) & (rq_ptr_r[0] != bq_rd_r)
@@ -231,11 +236,18 @@ module pnp_vpu_bq
   end
 
   // Register the head beat and its residual words, so that the read select
-  // and its fan-out end at registers instead of the lane adders
+  // and its fan-out end at registers instead of the lane adders. A stride-2
+  // F(2x2) beat at an odd pixel has its pixels half a word up, so they move
+  // down here and pixel p always leaves in half p.
   always_ff @(posedge i_clk) begin
     beat_r <= head;
-    for (int w = 0; w < WORDS; w++) begin
-      res_r[w] <= bq_res_r[head_idx][w];
+    if (head_odd) begin
+      res_r[0] <= {bq_res_r[head_idx][1][63:0], bq_res_r[head_idx][0][127:64]};
+      res_r[1] <= {bq_res_r[head_idx][1][127:64], bq_res_r[head_idx][1][127:64]};
+    end else begin
+      for (int w = 0; w < WORDS; w++) begin
+        res_r[w] <= bq_res_r[head_idx][w];
+      end
     end
   end
 

@@ -20,6 +20,9 @@ module pnp_vpu_pack
     input pool_e i_pool,
     input logic [15:0] i_row_pitch,
     input logic [10:0] i_tile_cols,
+    input logic i_stride2,
+    input logic i_odd,
+    input logic i_row_end,
     output logic o_valid,
     output logic [WORDS-1:0] o_word_valid,
     output spad_addr_t [WORDS-1:0] o_addr,
@@ -34,6 +37,7 @@ module pnp_vpu_pack
 
   pixel_t [DRAIN_PX-1:0] tile_hold_r[TILE_BEATS];
   pixel_t pair_hold_r;
+  pixel_t third_r[3];
   logic [$clog2(TILE_BEATS)-1:0] beat;
   logic pooled;
   logic [X_W-2:0] pool_col;
@@ -87,6 +91,15 @@ module pnp_vpu_pack
     data[1] = {i_q[3], i_q[2]};
     if (!pooled) begin
       word_valid = '1;
+
+      // Pair a stride-2 row across its two tiles
+      if (i_stride2) begin
+        word_valid[1] = i_odd | i_row_end;
+        if (i_odd) begin
+          data[0] = {i_q[0], third_r[2]};
+          data[1] = {i_q[2], i_q[1]};
+        end
+      end
     end else if (!i_quad) begin
       addr[0] = i_row_addr + spad_addr_t'(i_pair[X_W-2:1]);
       data[0] = {pool_high, pool_low};
@@ -105,6 +118,16 @@ module pnp_vpu_pack
     end
     if (i_valid && pooled && i_quad && !pool_col[0]) begin
       pair_hold_r <= pool_quad;
+    end
+  end
+
+  // Delay third pixels by one tile, the three row beats that the partner
+  // pixel comes after. The partner tile always follows in the same batch.
+  always_ff @(posedge i_clk) begin
+    if (i_valid && i_stride2) begin
+      third_r[0] <= i_q[2];
+      third_r[1] <= third_r[0];
+      third_r[2] <= third_r[1];
     end
   end
 
@@ -134,5 +157,60 @@ module pnp_vpu_pack
   assign o_data = data_r;
   assign o_last = last_r;
   assign o_ctx = ctx_r;
+
+`ifndef SYNTHESIS
+  // Third pixels waiting for their partner, and the word each waits for
+  logic [1:0] held_r;
+  spad_addr_t third_addr_r[3];
+  logic [2:0] held_next;
+
+  assign held_next = 3'(held_r) + 3'(i_valid && i_stride2 && !i_odd && !i_row_end)
+      - 3'(i_valid && i_stride2 && i_odd);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else if (i_clear) begin
+      held_r <= '0;
+    end else begin
+      held_r <= held_next[1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid && i_stride2) begin
+      third_addr_r[0] <= addr[1];
+      third_addr_r[1] <= third_addr_r[0];
+      third_addr_r[2] <= third_addr_r[1];
+    end
+  end
+
+  // At most one tile of third pixels waits, and an odd beat always finds one
+  property p_third_has_partner;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear) i_valid && i_stride2 |-> held_next <= 3'd3;
+  endproperty
+  a_third_has_partner :
+  assert property (p_third_has_partner);
+
+  property p_third_word;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_valid && i_stride2 && i_odd |-> third_addr_r[2] == addr[0];
+  endproperty
+  a_third_word :
+  assert property (p_third_word);
+
+  // A job leaves no third pixel behind
+  property p_third_none_at_end;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear) i_valid && i_last |-> held_next == '0;
+  endproperty
+  a_third_none_at_end :
+  assert property (p_third_none_at_end);
+
+  property p_stride2_rows;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear) i_valid && i_stride2 |-> !pooled && !i_quad;
+  endproperty
+  a_stride2_rows :
+  assert property (p_stride2_rows);
+`endif
 
 endmodule

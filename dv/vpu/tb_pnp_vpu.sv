@@ -64,6 +64,15 @@ module tb_pnp_vpu;
   int fp16_act[4] = '{default: 0};
   int fp16_pool[3] = '{default: 0};
   int fp16_res = 0;
+  int s2_pct;
+  int s2_kind[9] = '{default: 0};
+  int s2_held_tiles = 0;
+  int s2_padded_words = 0;
+  int s2_beat_index = 0;
+  longint s2_span_start = 0;
+  longint s2_span_cycles = 0;
+  longint s2_span_beats = 0;
+  bit s2_rate_ok;
   int run_seed;
   string vector_dir;
   int words_written = 0;
@@ -92,6 +101,7 @@ module tb_pnp_vpu;
   // Reference state
   pbuf_word_t pbuf[2**PBUF_AW];
   spad_word_t expect_word[int];
+  spad_word_t expect_care[int];
   int expect_job[int];
   bit written[int];
   int words_per_job[int];
@@ -325,6 +335,27 @@ module tb_pnp_vpu;
     end
   endfunction
 
+  // Stride-2 F(2x2) tiles of one batch: whole tile rows, or a segment of one row
+  // that starts at an even tile column
+  function automatic void make_tiles_s2(int cols, output tile_t tiles[$], output int rows);
+    int row0;
+    int col0;
+    int seg;
+    tiles = {};
+    row0  = $urandom_range(0, 1);
+    if (cols <= BATCH_MAX) begin
+      rows = full_batches ? BATCH_MAX / cols : $urandom_range(1, BATCH_MAX / cols);
+      for (int r = 0; r < rows; r++) begin
+        for (int c = 0; c < cols; c++) tiles.push_back('{3 * c, 3 * (row0 + r)});
+      end
+    end else begin
+      rows = 1;
+      col0 = BATCH_MAX * $urandom_range(0, (cols - 1) / BATCH_MAX);
+      seg  = (cols - col0 < BATCH_MAX) ? cols - col0 : BATCH_MAX;
+      for (int c = col0; c < col0 + seg; c++) tiles.push_back('{3 * c, 3 * row0});
+    end
+  endfunction
+
   // FP32 operand of a chosen kind: ordinary, special, tiny or huge
   function automatic logic [31:0] pick_fp32(int kind);
     logic sign;
@@ -399,6 +430,7 @@ module tb_pnp_vpu;
     int row0;
     logic pooled;
     logic direct;
+    logic stride2;
     logic exact;
     logic [31:0] bias[LANES];
     logic [31:0] scale[LANES];
@@ -425,6 +457,12 @@ module tb_pnp_vpu;
       4: j.mode = MODE_WINO2;
       default: j.mode = MODE_WINO4;
     endcase
+    if (j.mode == MODE_WINO2) j.stride2 = 1'b0;
+    stride2 = s2_pct > 0 && $urandom_range(99) < s2_pct;
+    if (stride2) begin
+      j.mode = MODE_WINO2;
+      j.stride2 = 1'b1;
+    end
     direct = j.mode != MODE_WINO2 && j.mode != MODE_WINO4;
     case ($urandom_range(
         3
@@ -433,6 +471,7 @@ module tb_pnp_vpu;
       1: j.post.pool = POOL_AVG;
       default: j.post.pool = POOL_NONE;
     endcase
+    if (stride2) j.post.pool = POOL_NONE;
     pooled = j.post.pool != POOL_NONE;
     j.pool_pairs = pooled && direct;
     j.post.act = act_e'($urandom_range(3));
@@ -473,6 +512,11 @@ module tb_pnp_vpu;
       tile_h = 1;
       cols   = $urandom_range(1, pooled ? 4 : 8);
       make_tiles(1'b0, pooled, cols, tiles);
+    end else if (stride2) begin
+      tile_w = 3;
+      tile_h = 3;
+      cols   = ($urandom_range(5) == 0) ? $urandom_range(65, 80) : $urandom_range(1, 40);
+      make_tiles_s2(cols, tiles, rows);
     end else if (j.mode == MODE_WINO2) begin
       tile_w = 2;
       tile_h = 2;
@@ -562,6 +606,9 @@ module tb_pnp_vpu;
         if (direct) begin
           px = tiles[t].x + k;
           py = tiles[t].y;
+        end else if (stride2) begin
+          px = tiles[t].x + k % 3;
+          py = tiles[t].y + k / 3;
         end else if (j.mode == MODE_WINO2) begin
           px = tiles[t].x + k % 2;
           py = tiles[t].y + k / 2;
@@ -574,7 +621,7 @@ module tb_pnp_vpu;
           for (int l = 0; l < LANES; l++) beat.data[p][l] = acc_t'({$urandom, $urandom});
         end
         beat.job = j;
-        beat.quad = !direct;
+        beat.quad = !direct && !stride2;
         beat.x = 13'(px);
         beat.y = 11'(py);
         beat.first = t == 0 && k == 0;
@@ -658,6 +705,8 @@ module tb_pnp_vpu;
     fp16_act[int'(j.post.act)]++;
     fp16_pool[int'(j.post.pool)]++;
     fp16_res += int'(j.post.res_en);
+    if (stride2 && j.post.res_en) s2_kind[8]++;
+    else if (stride2) s2_kind[7]++;
     job_fp16[n] = 1'b1;
     done_q.push_back(j);
   endtask
@@ -667,6 +716,10 @@ module tb_pnp_vpu;
     job_t j;
     tile_t tiles[$];
     logic quad;
+    logic stride2;
+    logic strip;
+    int strip_tiles;
+    int rows;
     logic pooled;
     logic extreme;
     logic sat3;
@@ -692,6 +745,8 @@ module tb_pnp_vpu;
     j.buffer = 1'(n % 2);
     j.fp16 = 1'b0;
     quad = $urandom_range(2) == 0;
+    stride2 = s2_pct > 0 && $urandom_range(99) < s2_pct;
+    if (stride2) quad = 1'b0;
     case ($urandom_range(
         4
     ))
@@ -702,6 +757,11 @@ module tb_pnp_vpu;
       default: j.mode = MODE_DIRECT;
     endcase
     if (quad) j.mode = MODE_WINO2;
+    if (quad) j.stride2 = 1'b0;
+    if (stride2) begin
+      j.mode = MODE_WINO2;
+      j.stride2 = 1'b1;
+    end
     case ($urandom_range(
         3
     ))
@@ -709,6 +769,7 @@ module tb_pnp_vpu;
       1: j.post.pool = POOL_AVG;
       default: j.post.pool = POOL_NONE;
     endcase
+    if (stride2) j.post.pool = POOL_NONE;
     pooled = j.post.pool != POOL_NONE;
     j.pool_pairs = pooled && !quad;
     j.post.act = act_e'($urandom_range(3));
@@ -743,18 +804,32 @@ module tb_pnp_vpu;
         j.post.act = ACT_NONE;
       end
     end
-    if (quad) begin
+    strip = 1'b0;
+    strip_tiles = 0;
+    if (quad || stride2) begin
       cols = ($urandom_range(5) == 0) ? $urandom_range(65, 80) : $urandom_range(1, 40);
     end else begin
       cols = $urandom_range(1, pooled ? 4 : 8);
     end
     j.tile_cols = 11'(cols);
-    make_tiles(quad, pooled, cols, tiles);
+    if (stride2) begin
+      make_tiles_s2(cols, tiles, rows);
+
+      // The last strip of a layer: fewer tile columns than the even strip width
+      strip = $urandom_range(2) == 0;
+      strip_tiles = 2 * ((cols + 2 + $urandom_range(0, 3)) / 2);
+    end else begin
+      make_tiles(quad, pooled, cols, tiles);
+    end
     j.tiles = 7'(tiles.size());
 
     // Regions: each job writes its own 4,096-word slot
     j.out_region.base = spad_addr_t'((n % 16) * SLOT_WORDS + $urandom_range(0, 255));
     j.out_region.row_pitch = 16'(quad ? cols : 8 * cols) + 16'($urandom_range(0, 7));
+    if (stride2) begin
+      j.out_region.row_pitch = strip ? 16'(3 * strip_tiles / 2) :
+          16'((3 * cols + 1) / 2 + $urandom_range(0, 7));
+    end
     j.out_region.plane_pitch = 16'($urandom_range(0, 512));
     j.out_plane = 11'($urandom_range(0, 3));
     j.res_region.base = spad_addr_t'($urandom);
@@ -795,20 +870,20 @@ module tb_pnp_vpu;
     out_plane_base = int'(j.out_region.base) + int'(j.out_plane) * int'(j.out_region.plane_pitch);
     res_plane_base = int'(j.res_region.base) + int'(j.res_plane) * int'(j.res_region.plane_pitch);
     foreach (tiles[t]) begin
-      for (int k = 0; k < (quad ? 1 : 4); k++) begin
+      for (int k = 0; k < (quad ? 1 : stride2 ? 3 : 4); k++) begin
         beat = '0;
         beat.job = j;
         beat.quad = quad;
-        beat.x = 13'(tiles[t].x + 4 * k);
-        beat.y = 11'(tiles[t].y);
+        beat.x = 13'(stride2 ? tiles[t].x : tiles[t].x + 4 * k);
+        beat.y = 11'(stride2 ? tiles[t].y + k : tiles[t].y);
         beat.first = t == 0 && k == 0;
-        beat.last = t == tiles.size() - 1 && (quad || k == 3);
-        for (int p = 0; p < DRAIN_PX; p++) begin
+        beat.last = t == tiles.size() - 1 && (quad || k == (stride2 ? 2 : 3));
+        for (int p = 0; p < (stride2 ? 3 : DRAIN_PX); p++) begin
           int px;
           int py;
           spad_word_t rw;
-          px = quad ? tiles[t].x + p % 2 : tiles[t].x + 4 * k + p;
-          py = quad ? tiles[t].y + p / 2 : tiles[t].y;
+          px = quad ? tiles[t].x + p % 2 : stride2 ? tiles[t].x + p : tiles[t].x + 4 * k + p;
+          py = quad ? tiles[t].y + p / 2 : stride2 ? tiles[t].y + k : tiles[t].y;
           rw = res_word(spad_addr_t'(res_plane_base + py * int'(j.res_region.row_pitch) + px / 2));
           for (int l = 0; l < LANES; l++) begin
             logic signed [ACC_W-1:0] a;
@@ -836,9 +911,48 @@ module tb_pnp_vpu;
       end
     end
 
-    // Expected words
+    // Expected words. A stride-2 word pairs pixels 2k and 2k + 1 of a row across
+    // tiles; the row's last pixel at an even column leaves the upper half free.
     words = 0;
-    if (!pooled) begin
+    if (stride2) begin
+      foreach (q[key0]) begin
+        int px = key0 / 4096;
+        int py = key0 % 4096;
+        if (px % 2 == 0) begin
+          key = (out_plane_base + py * int'(j.out_region.row_pitch) + px / 2) % 65536;
+          if (q.exists(key0 + 4096)) begin
+            expect_word[key] = {q[key0+4096], q[key0]};
+            expect_care.delete(key);
+          end else if (px == 3 * cols - 1) begin
+            expect_word[key] = {64'h0, q[key0]};
+            expect_care[key] = {64'h0, {64{1'b1}}};
+            s2_padded_words++;
+          end else begin
+            $display("TEST FAILED: generator left stride-2 pixel %0d,%0d unpaired", px, py);
+            errors++;
+          end
+          written.delete(key);
+          expect_job[key] = n;
+          words++;
+        end else if (!q.exists(key0 - 4096)) begin
+          $display("TEST FAILED: generator left stride-2 pixel %0d,%0d unpaired", px, py);
+          errors++;
+        end
+      end
+
+      // Kinds: even and odd tile counts, several tile rows, a row segment, a
+      // strip, a residual, tiles at odd columns
+      if (cols % 2 == 0) s2_kind[0]++;
+      else s2_kind[1]++;
+      if (rows > 1) s2_kind[2]++;
+      if (cols > BATCH_MAX) s2_kind[3]++;
+      if (strip) s2_kind[4]++;
+      if (j.post.res_en) s2_kind[5]++;
+      foreach (tiles[t]) begin
+        if ((tiles[t].x / 3) % 2 == 1) s2_held_tiles++;
+      end
+      s2_kind[6]++;
+    end else if (!pooled) begin
       foreach (q[key0]) begin
         int px = key0 / 4096;
         int py = key0 % 4096;
@@ -973,6 +1087,17 @@ module tb_pnp_vpu;
       offered_cycles += drain_valid;
       accepted_beats += drain_valid && drain_ready;
 
+      // Time stride-2 INT8 beats from the 16th of each job to its last
+      if (drain_valid && drain_ready && drain.job.mode == MODE_WINO2 && drain.job.stride2 &&
+          !drain.job.fp16) begin
+        s2_beat_index = drain.first ? 0 : s2_beat_index + 1;
+        if (s2_beat_index == 16) s2_span_start = cycle;
+        if (drain.last && s2_beat_index > 16) begin
+          s2_span_cycles += cycle - s2_span_start;
+          s2_span_beats += s2_beat_index - 16;
+        end
+      end
+
       // Count jobs that follow one of the other format while that one is unfinished
       if (drain_valid && drain_ready && drain.first) begin
         if (first_beats > 0 && job_fp16[first_beats] != job_fp16[first_beats-1]) begin
@@ -992,6 +1117,7 @@ module tb_pnp_vpu;
             $display("TEST FAILED: second write to word %0d at cycle %0d", a, cycle);
             errors++;
           end else begin
+            automatic spad_word_t care = expect_care.exists(a) ? expect_care[a] : '1;
             written[a] = 1'b1;
             written_per_job[expect_job[a]]++;
 
@@ -1002,13 +1128,14 @@ module tb_pnp_vpu;
               errors++;
             end
             last_write_job = expect_job[a];
-            if (spw_data[w] !== expect_word[a]) begin
+            if ((spw_data[w] & care) !== (expect_word[a] & care)) begin
               errors++;
               if (errors < 10) begin
-                $display("mismatch at word %0d (job %0d): got %h expected %h", a, expect_job[a],
-                         spw_data[w], expect_word[a]);
+                $display("mismatch at word %0d (job %0d): got %h expected %h care %h", a,
+                         expect_job[a], spw_data[w], expect_word[a], care);
               end
             end
+            expect_care.delete(a);
           end
         end
       end
@@ -1079,6 +1206,7 @@ module tb_pnp_vpu;
       end
       foreach (stale[i]) begin
         expect_word.delete(stale[i]);
+        expect_care.delete(stale[i]);
         expect_job.delete(stale[i]);
         written.delete(stale[i]);
       end
@@ -1106,6 +1234,7 @@ module tb_pnp_vpu;
     full_batches = $test$plusargs("full_batches");
     if (!$value$plusargs("clear_every=%d", clear_every)) clear_every = 0;
     if (!$value$plusargs("fp16=%d", fp16_pct)) fp16_pct = 0;
+    if (!$value$plusargs("s2=%d", s2_pct)) s2_pct = 0;
     if (!$value$plusargs("vector_dir=%s", vector_dir)) vector_dir = "/tmp";
     if (!$value$plusargs("min_switches=%d", min_switches)) min_switches = 0;
     if (!$value$plusargs("min_adjacent=%d", min_adjacent)) min_adjacent = 0;
@@ -1184,6 +1313,34 @@ module tb_pnp_vpu;
       end
     end
     $display("beats accepted in %0d of %0d offered cycles", accepted_beats, offered_cycles);
+    $display(
+        "stride-2 jobs: INT8 %0d (even and odd tile counts %0d %0d, several tile rows %0d, row segments %0d, strips %0d, residual %0d), FP16 %0d without and %0d with residual",
+        s2_kind[6], s2_kind[0], s2_kind[1], s2_kind[2], s2_kind[3], s2_kind[4], s2_kind[5],
+        s2_kind[7], s2_kind[8]);
+    $display("  tiles at odd columns %0d, padded words %0d", s2_held_tiles, s2_padded_words);
+    $display("  INT8 beats after the 16th of a job: %0d in %0d cycles", s2_span_beats,
+             s2_span_cycles);
+    if (s2_pct > 0 && s2_kind[6] + s2_kind[7] + s2_kind[8] == 0) begin
+      $display("TEST FAILED: the run made no stride-2 job");
+      errors++;
+    end
+    if ($test$plusargs("s2_kinds")) begin
+      foreach (s2_kind[k]) begin
+        if (s2_kind[k] == 0) begin
+          $display("TEST FAILED: no stride-2 job of kind %0d", k);
+          errors++;
+        end
+      end
+      if (s2_held_tiles == 0 || s2_padded_words == 0) begin
+        $display("TEST FAILED: no stride-2 tile at an odd column or no padded word");
+        errors++;
+      end
+    end
+    s2_rate_ok = s2_span_beats > 0 && s2_span_beats == s2_span_cycles;
+    if ($test$plusargs("s2_full_rate") && !s2_rate_ok) begin
+      $display("TEST FAILED: stride-2 INT8 beats were not taken at one a cycle");
+      errors++;
+    end
     $display("format changes between jobs: %0d, %0d of them while the earlier job was unfinished",
              format_switches, switches_in_flight);
     if (switches_in_flight < min_switches) begin
