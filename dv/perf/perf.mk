@@ -15,9 +15,9 @@ PERF_REPORTED := measure_fp16_56x56_f2 measure_fp16_56x56_f4 measure_fp16_56x56_
 # 14 tiles, so its passes are shorter than the 64 cycles of a 16-tile batch.
 PERF_WSET := measure_fp16_56x56_f4
 
-.PHONY: perf perf-targets perf-reported
+.PHONY: perf perf-targets perf-reported perf-stride2
 
-perf: perf-targets perf-reported
+perf: perf-targets perf-reported perf-stride2
 
 perf-targets:
 	@mkdir -p $(PERF_DIR)
@@ -111,10 +111,69 @@ perf-reported:
 	    print "perf: figures reported, no targets" \
 	  }' $(patsubst %,$(PERF_DIR)/reported/test/%.s1.log,$(PERF_REPORTED))
 
-# Deep layers in INT8 F(2x2) and direct, two chained layers, and the 7x7x512 layer
-# in the streaming order beside its resident run. These runs take up to hours
+# Stride-2 figures: the 112x112x64-to-64 INT8 layer with padding (56x56 output) in
+# stride-2 Winograd and direct stride 2, and the same layer in FP16 stride-2
+# Winograd. The INT8 cases share their data, and each mode has the IN row pitch
+# that makes its reads conflict-free (4 modulo 16 words in direct, 2 in stride-2
+# Winograd). The stride-2 Winograd layer also runs at a pitch of 4, to show what
+# bank conflicts cost. The aims are printed beside the figures, and only a run
+# that fails or prints no counters fails the target.
+PERF_S2_DIRECT := measure_112x112_stride2_direct
+PERF_S2_F2 := measure_112x112_stride2_f2
+PERF_S2_FP16 := measure_fp16_112x112_stride2_f2
+PERF_S2_PITCH4 := measure_112x112_stride2_f2_pitch4
+PERF_S2_BUSY_AIM := 85
+PERF_S2_RATIO_AIM := 0.75
+PERF_S2_DIR := $(PERF_DIR)/stride2
+
+perf-stride2:
+	@mkdir -p $(PERF_S2_DIR)
+	@echo "perf-stride2: generating $(PERF_S2_DIRECT), $(PERF_S2_F2), $(PERF_S2_FP16) and $(PERF_S2_PITCH4) into $(PERF_S2_DIR)/cases"
+	$(PYTHON) dv/model/gen_case.py --out $(PERF_S2_DIR)/cases dv/tests/cases/$(PERF_S2_DIRECT).json dv/tests/cases/$(PERF_S2_F2).json \
+		dv/tests/cases/perf/$(PERF_S2_FP16).json dv/tests/cases/perf/$(PERF_S2_PITCH4).json
+	@printf '%s | dv/tb/tb_top.f | tb_top | pnp_top | 1 | +case=$(PERF_S2_DIR)/cases/%s\n' \
+		$(PERF_S2_DIRECT) $(PERF_S2_DIRECT) $(PERF_S2_F2) $(PERF_S2_F2) $(PERF_S2_FP16) $(PERF_S2_FP16) \
+		$(PERF_S2_PITCH4) $(PERF_S2_PITCH4) > $(PERF_S2_DIR)/perf.list
+	@echo "perf-stride2: running the four cases with seed 1"
+	-SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/run_tests.py --lists $(PERF_S2_DIR)/perf.list --known /dev/null \
+		--out $(PERF_S2_DIR)/test --timeout 7200
+	@echo "perf-stride2: reading the figures from $(PERF_S2_DIR)/test"
+	@awk -v busy_aim=$(PERF_S2_BUSY_AIM) -v ratio_aim=$(PERF_S2_RATIO_AIM) ' \
+	  FNR == 1 { n++; name[n] = FILENAME; sub(/.*\//, "", name[n]); sub(/\.s1\.log$$/, "", name[n]) } \
+	  / register 0x050 reads / { cycle_lo[n] = substr($$NF, 2, length($$NF) - 2) } \
+	  / register 0x054 reads / { cycle_hi[n] = substr($$NF, 2, length($$NF) - 2) } \
+	  / register 0x058 reads / { count_lo[n] = substr($$NF, 2, length($$NF) - 2) } \
+	  / register 0x05c reads / { count_hi[n] = substr($$NF, 2, length($$NF) - 2) } \
+	  /^MAC busy: / { busy[n] = $$3; span[n] = $$5 } \
+	  /^TEST PASSED/ { passed[n] = 1 } \
+	  END { \
+	    bad = 0; \
+	    if (n != 4) { print "perf-stride2: FAILED: expected four logs, read " n; exit 1 } \
+	    printf "%-36s %10s %10s %10s %11s\n", "case", "cycles", "MAC_BUSY", "span", "busy share"; \
+	    for (i = 1; i <= 4; i++) { \
+	      if (!(i in passed) || !(i in cycle_lo) || !(i in cycle_hi) || !(i in count_lo) || !(i in count_hi) || \
+	          !(i in busy) || span[i] + 0 == 0) { \
+	        print "perf-stride2: FAILED: " name[i] " did not pass or printed no counters"; bad = 1; continue \
+	      } \
+	      cycles[i] = cycle_hi[i] * 4294967296 + cycle_lo[i]; \
+	      share[i] = 100 * busy[i] / span[i]; \
+	      printf "%-36s %10d %10d %10d %10.2f%%\n", name[i], cycles[i], count_hi[i] * 4294967296 + count_lo[i], span[i], share[i]; \
+	    } \
+	    if (bad) exit 1; \
+	    ratio = cycles[2] / cycles[1]; \
+	    printf "stride-2 Winograd busy share %.2f%%, aim at least %d%%: %s\n", share[2], busy_aim, (share[2] >= busy_aim ? "met" : "missed"); \
+	    printf "stride-2 Winograd to direct stride 2 cycles %.3f, aim at most %.2f: %s\n", ratio, ratio_aim, (ratio <= ratio_aim ? "met" : "missed"); \
+	    printf "FP16 stride-2 Winograd on the same layer: %d cycles\n", cycles[3]; \
+	    printf "stride-2 Winograd at an IN row pitch of 4 modulo 16: busy share %.2f%%, %.3f times the direct cycles\n", share[4], cycles[4] / cycles[1]; \
+	    print "perf-stride2: figures reported against the aims" \
+	  }' $(PERF_S2_DIR)/test/$(PERF_S2_DIRECT).s1.log $(PERF_S2_DIR)/test/$(PERF_S2_F2).s1.log \
+	  $(PERF_S2_DIR)/test/$(PERF_S2_FP16).s1.log $(PERF_S2_DIR)/test/$(PERF_S2_PITCH4).s1.log
+
+# Deep layers in INT8 F(2x2) and direct, two chained layers, the 7x7x512 layer
+# in the streaming order beside its resident run, and the 14x14x512-to-7x7x512
+# layer in stride-2 Winograd and direct stride 2. These runs take up to hours
 # each, so each can be picked alone with PERF_DEEP_CASES.
-PERF_DEEP := deep_int8_28x28_128_f2 deep_int8_14x14_256_f2 deep_int8_14x14_256_chain_f2 \
+PERF_DEEP := deep_int8_14x14_512_stride2_f2 deep_int8_14x14_512_stride2_direct deep_int8_28x28_128_f2 deep_int8_14x14_256_f2 deep_int8_14x14_256_chain_f2 \
 	deep_int8_7x7_512_f2 deep_int8_28x28_128_direct deep_int8_14x14_256_direct \
 	deep_int8_7x7_2048_f2 deep_int8_7x7_512_f2_stream deep_int8_7x7_512_direct deep_int8_7x7_2048_direct
 PERF_DEEP_CASES ?= $(PERF_DEEP)
