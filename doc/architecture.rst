@@ -199,6 +199,64 @@ At a change of format between consecutive layers the sequencer holds the
 first step of the new format until every step of the old one has left the
 array, so the two latencies never meet at the accumulator.
 
+Stride-2 Winograd
+-----------------
+
+A stride-2 3x3 layer in MODE 1 runs as four stride-1 convolutions, one on
+each polyphase component of its input, each with a sub-kernel of at most 2x2
+computed with F(3x3,2x2). A 3x3 output tile still has 16 positions, so the
+array groups, the accumulator rows and the 64-tile batch are used exactly as
+in F(2x2). Each block pair takes four passes, one per phase, each with its
+own weight set and the whole batch. To the accumulator a phase pass is one
+more pass into the same rows, like the next input block, so the first pass
+that reaches a row writes it and the read-modify-write padding of short
+passes applies unchanged. The interface specification gives the phase
+tiles, the sub-kernels, the matrices, the effective image and the numerics.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Unit
+     - Change
+   * - ``pnp_seq``
+     - checks 3 and 5 as changed, layer geometry with 3x3 tiles, the effective image as the image width and height of the input load tasks, and four phase passes per block pair in both loop orders. Each step carries ``round`` = phase with ``ix = 6*tj`` and ``iy = 6*ti``, each weight request ``round`` = phase with ``tap`` 0, and each drain job ``stride2``
+   * - ``pnp_dma``
+     - none: the effective image reaches it as the task's image size, and pixels beyond it are padded like pixels outside the image
+   * - ``pnp_itx``
+     - phase-tile fetch of every second row and pixel (three new phase columns a tile after the first of a tile row), the forced zeros, and B'^T d B' in both formats. In INT8 a phase takes only the pixel of its own column parity from each word
+   * - ``pnp_ktx``
+     - reads the pair's raw block again for every phase pass, picks the phase's taps, fills the 2x2 sub-kernel with padding taps, and forms (2G') g (2G')^T or G' g G'^T. The weight sum runs over the four passes of a pair, each adding its own taps. The weight buffer layout does not change
+   * - ``pnp_mac``
+     - none: transformed weights of 11 bits and inputs of 10 bits fit the 12x12 cells
+   * - ``pnp_acc``
+     - A'^T M A' in INT8 and FP32. A tile drains as three row beats of three pixels (``data[0..2]``, ``data[3]`` zero, ``quad`` clear) in INT8, and as nine one-pixel beats, row by row, in FP16
+   * - ``pnp_vpu``
+     - takes a job with ``mode == MODE_WINO2 && stride2`` as stride-2, packs three-pixel rows into INT8 word pairs across neighbouring tiles (holding the third pixel of a tile at an even tile column), writes a padded word after an odd last tile, and reads residual words whole
+
+A tile takes four array cycles per block pair in INT8 and drains in three,
+and sixteen against nine in FP16, so the drain never holds the array. The input
+transform reads every second row of the IN region, which is why the
+specification's conflict-free IN row pitch for this mode differs from the
+other Winograd modes.
+
+The kernel transform needs at least 9 cycles to read the raw block of each
+phase pass, and its fill takes longer than a pass of 9 tiles or fewer. Layers
+with such short passes run at the pace of the weight sets, and the
+specification tells software to keep the smallest of them in direct stride 2.
+
+Per 3x3 tile and block pair the array takes 4 steps (4 cycles in INT8),
+against 9 taps over 16-pixel tiles in direct stride 2, about 5.06 cycles for
+9 pixels. On 112x112x64-to-64 INT8 with padding (56x56 output, 19x19 tiles)
+that is 92,416 busy cycles against 129,024 in direct stride 2, or 0.716. The
+aims for that layer, at the memory model of the main throughput target, are
+the array busy in at least 85% of cycles from first to last tile and at most
+0.75 times the cycles of direct stride 2. The per-pixel ratio is 0.79, and
+the layer gains on it because direct mode leaves half of the last 16-pixel
+tile of each 56-pixel row idle. ``make perf`` runs that layer in both modes
+and in FP16, and ``make perf-deep`` runs the 14x14x512-to-7x7x512 layer in
+both modes.
+
 Post-processing
 ---------------
 
@@ -219,6 +277,19 @@ the next, and the INT8 lanes wait at their end to match. The accumulator's
 adders normalize and round in a single stage. A beat of the other format
 still waits until the lanes and both packers are empty, because FP16 pooling
 takes longer than INT8 packing.
+
+A stride-2 F(2x2) INT8 beat is one row of a 3x3 tile, three pixels from
+x = 3*tj, so a tile at an even tile column starts on an even pixel and the
+next tile on an odd one. The packer writes the first two pixels of an even
+tile as one word and puts the third into a delay line of three beats. The
+same row of the next tile takes it from there to complete its first word,
+and its second and third pixels form its second word. When the even tile is
+the last of its row (x equals 3*(tile_cols - 1)), its third pixel is written
+at once, with whatever the fourth lane pixel holds as the upper pixel. The
+residual words of such a beat are the two that hold x to x + 2. For an odd x
+the beat queue moves them down by half a word as it registers them, so the
+lanes find pixel p in half p in both cases. Neither step adds logic to the
+lanes.
 
 Scratchpad
 ----------

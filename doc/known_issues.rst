@@ -25,6 +25,10 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Stride-2 F(2x2) at other IN row pitches
+     - the phase rows of an INT8 step fall in distinct banks only at an IN row pitch of 2 modulo 16 words. At 4 modulo 16, the pitch that suits the other modes, the 112x112x64-to-64 INT8 layer with PAD keeps the array busy in 50.00% of cycles from first to last tile (92,416 of 184,831) and takes 197,754 cycles, 1.263 times direct stride 2, against 98.31% and 0.683 times at 2 modulo 16 (``make perf``, ``measure_112x112_stride2_f2_pitch4`` and ``measure_112x112_stride2_f2``). Give a stride-2 F(2x2) layer an IN row pitch of 2 modulo 16 where its regions allow it.
+   * - Stride-2 F(2x2) with a 7x7 output
+     - the 14x14x512-to-7x7x512 INT8 layer has passes of 9 tiles against a 16-cycle weight-set fill, so it runs at the pace of its weight sets, as the specification states. ``make perf-deep`` measures 420,922 cycles with the array busy in 36.00% of cycles from first to last tile (147,456 of 409,584), against 488,032 cycles and 54.43% in direct stride 2, so on this layer stride-2 F(2x2) still takes 0.862 times the cycles of direct stride 2. No requirement sets a figure for it.
    * - Cross-layer region wait is coarse
      - when a new layer overlaps any region of a layer in flight, its first task waits until every older descriptor has completed. This is safe but costs overlap. It also means that the cases for design review finding 12 (``region_wait_*``) never open the race window, so they could not catch a design that repeated the original fault; the sequencer's unit test ``seq_cross`` checks the wait itself.
    * - 1x1 layers with few input channels
@@ -317,6 +321,8 @@ Verification limits
      - Reason
    * - Layer-shaped proofs are bounded
      - the scoreboard module's ownership and progress properties are proved unbounded by k-induction under free inputs (``seq_sb``). The older layer-shaped proofs, which start from three fixed INT8 layers and run 20 to 24 cycles, are kept and stay bounded.
+   * - Stride-2 F(2x2) at the top level
+     - no top-level case gives stride-2 F(2x2) a DECERR, an error on an input load or an output write, or a fence or event wait, and none in ``make test`` has more than 40 channels, so the accumulator bound of 8,192 channels is reached only in the accumulator's own bench and the model. The aborted layer's own partial writes are not checked, as in the other abort cases. The two stride-2 proofs (``s2w_start``, ``s2w_mid``) start from one fixed stride-2 layer at depth 20, and the free descriptors of every proof stay stride 1. The accumulator bench lets one step stand for up to 512 equal input blocks to reach the 8,192-channel bound, and the post-processing bench times its full rate from each job's 16th beat. The FP16 stride-2 model and its plain-loop check were written from the same rules; the independent checks of FP16 are onnxruntime's float16 Conv, within the accuracy bound, and the float64 accuracy runs.
    * - Waived mutants
      - M21 (reset value of the post-processing's context claim) survives every test and is waived as equivalent: the invariant that makes it so is proved by k-induction, but the outputs of the design and the mutant are compared only to depth 12 (``make mutant-proofs``). M35 changes a first value that every branch of the following case overwrites; a proof shows that both versions of the function return the same result for every input. The twelve rows drawn over the FP16 lines fell in the accumulator, the input transform and the FP library only.
    * - Mutant killed by an assertion

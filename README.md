@@ -4,8 +4,8 @@ Polder-NPU is a Winograd convolution accelerator for the vision engine of an
 ADAS SoC. It runs one convolution layer per descriptor from a ring in memory,
 with 1,024 INT8 multiply-accumulate cells (256 FP16 multipliers with FP32
 accumulation), a 1 MiB activation scratchpad, a 256 KiB weight buffer, a
-256-bit AXI4 master and an APB4 register slave. This is release 1.0 of the
-block.
+256-bit AXI4 master and an APB4 register slave. Release 1.0 of the block
+is tagged `v1.0`. Stride-2 Winograd came after it.
 
 ```
  APB4 --> pnp_cmd --descriptor--> pnp_seq (tiler, sequencer, scoreboard)
@@ -22,7 +22,8 @@ block.
 
 ## Features
 
-- Per-layer choice of INT8 direct 3x3 (stride 1 and 2), Winograd F(2x2,3x3),
+- Per-layer choice of INT8 direct 3x3 (stride 1 and 2), Winograd F(2x2,3x3)
+  (stride 1, and stride 2 by kernel decomposition into four phases),
   depthwise 3x3 (stride 1 and 2), 1x1 (stride 1 and 2) and matrix multiply,
   and of the same modes in FP16 together with Winograd F(4x4,3x3).
 - INT8 Winograd output bit-identical to INT8 direct output, with an exact
@@ -55,13 +56,19 @@ reference model. Open items and measured limits are in
 | RTL line and branch coverage | at least 90% | 99.9% lines, 99.4% branches, 94 of 94 cover points | `make coverage` |
 | FP16 F(2x2) accuracy, largest error over the sum of absolute products, 1/3/8/64 input channels | under 2^-9 | 2^-11.05 worst (RTL runs), 2^-11.07 worst (model) | `make accuracy` |
 | FP16 F(4x4) accuracy, same measure | under 2^-7 | 2^-11.36 worst (RTL runs), 2^-11.05 worst (model) | `make accuracy` |
-| Mutants killed | 30, at most two waived | 39 of 41 rows killed, 2 waived as equivalent | `make mutants` |
-| Formal proofs of ordering and ownership | all pass | 15 of 15 tasks, the scoreboard unbounded | `make formal` |
+| Mutants killed | 30, at most two waived | 51 of 53 rows killed, 2 waived as equivalent | `make mutants` |
+| MAC array busy from first to last tile, 112x112x64-to-64 INT8 stride-2 F(2x2) with PAD (IN row pitch 2 modulo 16), 150-cycle read latency, ready low on 20% of cycles | at least 85% | 98.31% (92,416 of 94,007 cycles) | `make perf` |
+| Stride-2 F(2x2) cycles over direct stride-2 cycles on that layer | at most 0.75 | 0.683 (106,903 against 156,610) | `make perf` |
+| FP16 stride-2 F(2x2) accuracy, same measure | under 2^-9 | 2^-11.51 worst (RTL runs), 2^-11.10 worst (model) | `make accuracy` |
+| Formal proofs of ordering and ownership | all pass | 17 of 17 tasks, the scoreboard unbounded | `make formal` |
 | 1x1 INT8 layer with 16 input channels, array busy | none | 41.2% | `measure_1x1_c16` in `make test` |
 | 56x56x64-to-64 FP16 cycles, array busy from first to last tile: F(2x2), F(4x4), direct | none | 221,257, 100.0%; 174,127, 98.2%; 536,995, 100.0% | `make perf` |
 | FP16 F(4x4) on that layer, longest time from a swap to the next full weight set, against the pass from swap to swap | none | 32 cycles against 57 (14-tile batches) | `make perf` |
 | FP16 F(4x4) with late weight requests (64x16x32 to 16, 16-tile passes, 200-cycle reads), array busy and longest swap to full set | none | 42.3% (8,399 idle of 14,543 cycles), 501 cycles | `fp16_f4_late_wset` in `make test` |
 | 7x7x2,048-to-512 INT8 F(2x2) in the streaming order with KEEP clear, array busy | none | 29.70% of 892,228 cycles | `make perf` |
+| 112x112x64-to-64 FP16 stride-2 F(2x2) with PAD, cycles and array busy | none | 390,361, 100.00% | `make perf` |
+| 112x112x64-to-64 INT8 stride-2 F(2x2) at an IN row pitch of 4 modulo 16, cycles and array busy | none | 197,754, 50.00% | `make perf` |
+| 14x14x512-to-7x7x512 INT8 stride 2, cycles and array busy: stride-2 F(2x2), direct | none | 420,922, 36.00%; 488,032, 54.43% | `make perf-deep` |
 
 Deep and narrow INT8 layers, all from `make perf-deep`, with 150-cycle reads
 and ready low on 20% of cycles. Array busy counts from the first to the last
