@@ -25,6 +25,8 @@ Weaknesses
 
    * - Item
      - Reason
+   * - CI time on two processors
+     - the run of ``.ci/run`` with stride-2 F(2x2) used 12,966 s of processor time, about 6,500 s on 2 processors, against a two-hour budget. ``make coverage`` ran 102 cases that ``dv/cov/cases.list`` does not name yet, at 3,185 s of processor time with the 51 named ones. ``make coverage-select``, which runs every case under coverage once and chooses the list again, was not run after the stride-2 cases were added.
    * - Stride-2 F(2x2) at other IN row pitches
      - the phase rows of an INT8 step fall in distinct banks only at an IN row pitch of 2 modulo 16 words. At 4 modulo 16, the pitch that suits the other modes, the 112x112x64-to-64 INT8 layer with PAD keeps the array busy in 50.00% of cycles from first to last tile (92,416 of 184,831) and takes 197,754 cycles, 1.263 times direct stride 2, against 98.31% and 0.683 times at 2 modulo 16 (``make perf``, ``measure_112x112_stride2_f2_pitch4`` and ``measure_112x112_stride2_f2``). Give a stride-2 F(2x2) layer an IN row pitch of 2 modulo 16 where its regions allow it.
    * - Stride-2 F(2x2) with a 7x7 output
@@ -78,8 +80,10 @@ estimates at the slow corner against the 2,500 ps clock.
 
    * - Item
      - State
-   * - Full-size synthesis (``make synth``)
-     - meets 400 MHz at the slow corner on the final RTL, with 6 ps to spare in the timing of the whole design. The first run of ``make synth`` on that RTL, in an empty build folder on 6 threads, gave a whole-design slack of +6 ps, 2,599,694 cells and 842,215 um2, and took 12.5 minutes on the shared machine at a load average of about 26, with a peak of 5.8 GB. A second run in another empty build folder gave the same figures and wrote the same netlist and the same estimate, cell, border and endpoint reports, byte for byte, so the spread between the runs is 0 ps. It took 3.7 minutes at a lower load, with a peak of 5.9 GB. The nine units are synthesized apart and the whole design is timed across the unit borders. Synthesis aims at 94% of the period, and every slack here is read against the full 2,500 ps. The worst path of the whole-design timing lies in the INT8 post-processing lanes, at the residual add (``u_vpu/g_pixel[0].g_lane[4].u_lane.res_r`` to ``y_sum_r``). Synthesis names only the worst path of that timing, so no endpoint of it fails, but how close the next ones come is not known. Its timing with ideal clocks and no repair lists endpoints down to -318 ps, but it ranks them otherwise, as the run below shows, so it does not stand in for that list. Every path that the layout estimate lists (134, the latest of each kind in each unit and across the borders) meets the clock against its unit's own unused share of the period, and the closest is the command processor's ``o_ring_mask`` into the sequencer, with +12.0 ps. On the RTL before the input transform's carry-select sums, two runs in empty build folders both gave -52 ps, 2,572,711 cells and 839,313 um2, with the same netlist and reports byte for byte (a spread of 0 ps), in 8.0 and 4.6 minutes and at most 6.2 GB. Their worst path of the whole-design timing lay in the FP16 input transform's lanes, in the row stage of (B^T d) B (``u_itx/u_fp.g_lane[0].u_lane.t_r`` to ``v_r``), which had +62.8 ps in the input transform's own estimate. That endpoint was not among the 200 worst endpoints of the timing with ideal clocks, which reached -197 ps and lay in the MAC array, the accumulator and the post-processing. On the RTL before the post-processing's last change, a run of ``make synth`` in an empty build folder gave a whole-design slack of -121 ps, 2,590,000 cells and 841,515 um2, with the worst path in the first stage of the FP16 lanes' leaky slope multiplier (``u_vpu/g_fp_lane[7].u_fp_lane.leaky_r`` to ``u_leaky.s1_part_r``). In the post-processing's own estimate that stage's latest path (lane 2) had +18.6 ps against the full period. That path ran through a chain of 25 full adders behind the slope bits, whose first gates drove 9 to 13 fF each. Since the lanes take their slope, scale and residual scale unpacked and tripled a stage ahead, no first stage of those multipliers is among the post-processing's latest paths in the estimate, nor among the 200 worst endpoints of the timing with ideal clocks. Synthesis leaves the buffering of two nets that drive many register data pins to layout, such as the one to the prepared slope register ``u_leaky.g_b_ahead.b_op_r`` (16 pins). That run on the earlier RTL was made once, so it has no spread of its own. No clock was relaxed and no exception added.
+   * - Full-size synthesis (``make synth``) with stride-2 F(2x2)
+     - misses 400 MHz at the slow corner by 147 ps in the timing of the whole design. Two runs of ``make synth`` (6 and 8 threads) gave the same figure, 2,634,513 cells and 846,325 um2. The worst path is the INT8 post-processing lanes' residual add (``u_vpu/g_pixel[0].g_lane[3].u_lane.y_r`` to ``y_sum_r``), a 34-bit addition whose RTL did not change with stride-2 F(2x2). The post-processing's own estimate gives that unit +17.2 ps against the full period with 13.7 ps unused, so the miss comes from the longer wires of the whole-design timing, and synthesis may have built that adder as a slow chain because the unit's estimate had time to spare, as happened in the input transform's sums. Every path of the layout estimate meets the clock. Per unit (cells, um2, slack and unused share in ps): cmd 6,514, 917, +37.8, 78.7; dma 82,612, 15,709, +17.8, 48.7; spad 76,005, 452,568, +17.2, 35.7; seq 46,927, 7,103, +64.1, 93.3; itx 218,729, 28,912, +75.4, 129.4; ktx 326,943, 43,480, +69.0, 66.2; mac 991,919, 133,064, +75.8, 129.7; acc 436,613, 98,849, +73.9, 103.3; vpu 448,244, 65,723, +17.2, 13.7; and +12.1 ps for the paths of the top. This is the first attempt at the whole-design timing on this RTL. ``make gls`` passes on its netlist.
+   * - Full-size synthesis (``make synth``) on the release 1.0 RTL
+     - meets 400 MHz at the slow corner on that RTL, with 6 ps to spare in the timing of the whole design. The first run of ``make synth`` on that RTL, in an empty build folder on 6 threads, gave a whole-design slack of +6 ps, 2,599,694 cells and 842,215 um2, and took 12.5 minutes on the shared machine at a load average of about 26, with a peak of 5.8 GB. A second run in another empty build folder gave the same figures and wrote the same netlist and the same estimate, cell, border and endpoint reports, byte for byte, so the spread between the runs is 0 ps. It took 3.7 minutes at a lower load, with a peak of 5.9 GB. The nine units are synthesized apart and the whole design is timed across the unit borders. Synthesis aims at 94% of the period, and every slack here is read against the full 2,500 ps. The worst path of the whole-design timing lies in the INT8 post-processing lanes, at the residual add (``u_vpu/g_pixel[0].g_lane[4].u_lane.res_r`` to ``y_sum_r``). Synthesis names only the worst path of that timing, so no endpoint of it fails, but how close the next ones come is not known. Its timing with ideal clocks and no repair lists endpoints down to -318 ps, but it ranks them otherwise, as the run below shows, so it does not stand in for that list. Every path that the layout estimate lists (134, the latest of each kind in each unit and across the borders) meets the clock against its unit's own unused share of the period, and the closest is the command processor's ``o_ring_mask`` into the sequencer, with +12.0 ps. On the RTL before the input transform's carry-select sums, two runs in empty build folders both gave -52 ps, 2,572,711 cells and 839,313 um2, with the same netlist and reports byte for byte (a spread of 0 ps), in 8.0 and 4.6 minutes and at most 6.2 GB. Their worst path of the whole-design timing lay in the FP16 input transform's lanes, in the row stage of (B^T d) B (``u_itx/u_fp.g_lane[0].u_lane.t_r`` to ``v_r``), which had +62.8 ps in the input transform's own estimate. That endpoint was not among the 200 worst endpoints of the timing with ideal clocks, which reached -197 ps and lay in the MAC array, the accumulator and the post-processing. On the RTL before the post-processing's last change, a run of ``make synth`` in an empty build folder gave a whole-design slack of -121 ps, 2,590,000 cells and 841,515 um2, with the worst path in the first stage of the FP16 lanes' leaky slope multiplier (``u_vpu/g_fp_lane[7].u_fp_lane.leaky_r`` to ``u_leaky.s1_part_r``). In the post-processing's own estimate that stage's latest path (lane 2) had +18.6 ps against the full period. That path ran through a chain of 25 full adders behind the slope bits, whose first gates drove 9 to 13 fF each. Since the lanes take their slope, scale and residual scale unpacked and tripled a stage ahead, no first stage of those multipliers is among the post-processing's latest paths in the estimate, nor among the 200 worst endpoints of the timing with ideal clocks. Synthesis leaves the buffering of two nets that drive many register data pins to layout, such as the one to the prepared slope register ``u_leaky.g_b_ahead.b_op_r`` (16 pins). That run on the earlier RTL was made once, so it has no spread of its own. No clock was relaxed and no exception added.
    * - Per unit in the full-size run
      - cells, area in um2, worst slack in ps of the estimate against the full period, including the paths that cross the unit's ports, and the unit's own unused share of the period in ps, in the first run on the final RTL: cmd 6,458, 914, +36.3, 78.7; dma 82,530, 15,698, +18.5, 48.7; spad 75,904, 452,538, +18.0, 35.3; seq 46,314, 6,997, +67.7, 80.6; itx 215,852, 28,639, +12.2, 39.1; ktx 311,922, 41,690, +63.3, 75.5; mac 990,079, 132,742, +74.4, 129.7; acc 422,788, 97,462, +78.8, 102.8; vpu 447,840, 65,536, +12.2, 13.3; and +12.0 ps, 18.8 for the paths of the top itself. Synthesis aims at 94% of the period, and with the units built apart its estimate leaves each unit its own share of the period unused, where a flat build leaves 6% (150 ps). ``make synth`` reads each unit's share from the estimate and adds it to that unit's slacks, so these figures count against the full 2,500 ps. Before that, it added 150 ps to every unit and printed slacks 20 to 137 ps too high. The input transform's worst is now its scratchpad request port (``o_sp_valid``), and the post-processing's its scratchpad read address port (``o_spr_addr``). Before the input transform's carry-select sums it had 189,012 cells, 25,706 um2, +27.7 ps and a share of 75.7 ps, and spad had 75,761 cells, 452,568 um2 and +17.1 ps, the other units as above. On the RTL before the post-processing's last change the slacks were cmd +37.2, dma +18.5, spad +17.1, seq +69.7, itx +27.5, ktx +63.3, mac +74.6, acc +78.8, vpu +15.1 and the top +12.4. No path of the estimate fails in any of these runs.
    * - Post-processing FP stages
@@ -87,9 +91,9 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Input transform FP16 lanes
      - each column sum and each row sum of B^T d B is reduced to a sum word and a carry word and then resolved by carry select, split at bit 23 of the 45-bit column sum and at bit 24 of the 48-bit row sum, with both upper halves under ``keep``. The lanes' latency, their order and every result are unchanged. Before this change synthesis shared each column sum across the round's row choice and built its carry network as a ripple chain of about 40 full-adder and majority cells from ``x_r`` to ``t_r``, because the lane's own estimate had time to spare. In the lane alone a bit of ``x_r`` drove at most 16 gate inputs, most of them 5 or 6, so fan-out was not the cause. The whole-design timing adds wire to every cell of such a chain, and in the full-size run of ``make synth`` on the RTL before this change the lanes' column stage (``u_itx/u_fp.g_lane[1].u_lane.x_r`` to ``t_r``) was the worst path, at -75 ps. With the synthesis script of ``make synth`` run on one lane alone, the worst column-stage path of the timing without buffering went from +163.9 to +244.8 ps and the worst row-stage path from +162.4 to +154.4 ps, and the lane grew from 48,048 cells and 6,329 um2 to 64,677 cells and 7,964 um2. Run on the FP16 datapath (both lanes and the serializer), with the lanes built apart and timed across their border, the column stage went from +70.7 to +196.4 ps and the row stage from +85.2 to +122.2 ps, and the datapath grew from 18,271 to 21,026 um2. In the same two runs the decode stage, which this change does not touch, went from -199.9 to -109.4 ps, so differences of that size between runs are noise. One full-size run of the synthesis script of ``make synth`` (six threads) on this RTL misses the clock by 17 ps, against 75 ps before, with 2,599,488 cells and 842,202 um2, and its worst path of the whole-design timing now lies in the INT8 post-processing lanes (``u_vpu/g_pixel[0].g_lane[4].u_lane.res_r`` to ``y_sum_r``), whose RTL and netlist figures did not change. The input transform has 215,843 cells and 28,640 um2 there, against 189,105 and 25,717, and its latest path inside the unit in the estimate is now the row stage's round choice (``s2_round_r`` of one lane to ``v_r`` of the other, because synthesis merged the two lanes' equal registers), with 14 ps to spare against the unit's unused share of the period. The multiplier array, whose RTL is unchanged, went from 1,003,894 to 990,079 cells between the two runs, so the runs differ by more than this change. On this RTL the input transform's layout passes ``make pnr`` and its routed netlist is proved equal to the RTL (see the layout table).
    * - Unit synthesis (``make synth-units``)
-     - the command processor, kernel transform and post-processing were run alone on their final RTL with the 94% aim, before the slack was read against the full period: the whole-block timing of each met the clock with 221, 155 and 156 ps to spare. The input transform was not run alone on its final RTL. On the RTL before these changes every unit alone had positive slack in its last run: cmd 15.2 ps, dma 12.8 ps, seq 10.9 ps (46,848 cells), itx 5.0 ps, ktx 15.0 ps, mac 13.5 ps, acc 30.8 ps, vpu 13.3 ps, and the FP library's adder 21.6 ps and rounding stage 13.0 ps. The FP library's multiplier was not run alone again after its first stage was split. These margins are thin and listed so that later changes watch them; the synthesis tool spends spare time on area, so its slack is always near zero, and the same RTL gave between +1.8 and +45 ps for the post-processing in different runs.
+     - the command processor, kernel transform and post-processing were run alone on their final RTL with the 94% aim, before the slack was read against the full period: the whole-block timing of each met the clock with 221, 155 and 156 ps to spare. The input transform was not run alone on its final RTL. On the RTL before these changes every unit alone had positive slack in its last run: cmd 15.2 ps, dma 12.8 ps, seq 10.9 ps (46,848 cells), itx 5.0 ps, ktx 15.0 ps, mac 13.5 ps, acc 30.8 ps, vpu 13.3 ps, and the FP library's adder 21.6 ps and rounding stage 13.0 ps. The FP library's multiplier was not run alone again after its first stage was split. In the synthesis that ``make pnr`` runs for layout on the RTL with stride-2 F(2x2), each changed unit met the clock in its own whole-block timing: seq 134.9 ps, itx 156.9 ps, ktx 165.9 ps, acc 129.8 ps and vpu 121.1 ps. These margins are thin and listed so that later changes watch them; the synthesis tool spends spare time on area, so its slack is always near zero, and the same RTL gave between +1.8 and +45 ps for the post-processing in different runs.
    * - Layout (``make pnr``, ``make equiv``)
-     - every unit laid out on the release RTL routes with no router DRC violation and no negative slack at either corner, and its routed netlist is proved equal to its RTL (see the layout table below).
+     - every unit routes with no router DRC violation and no negative slack at either corner, and its routed netlist is proved equal to its RTL (see the layout table below).
    * - Netlist simulation
      - ``make gls`` passes on the netlist of the first run of ``make synth`` on the final RTL. From X, with reset held for one edge, 3 of the 9 control outputs are unknown before the first clock edge and every control output is known in the 1,000 cycles after it (``gls_reset``), and ``direct3x3_s1_pad1`` matches its 1,008 expected bytes on the netlist. The target took 43 s with a peak of 5.7 GB. It passed the same way on the netlist of the RTL before the input transform's carry-select sums. Only that one top-level case runs, and cell timing is not simulated. Synthesis turns 1,492 register bits into constants because their value can never change, and for a bit without a reset it takes that constant as the power-up value, so those bits never start from X in the netlist run.
    * - Macro timing
@@ -97,7 +101,10 @@ estimates at the slow corner against the 2,500 ps clock.
 
 
 The layout table gives the last ``make pnr`` and ``make equiv`` run of each
-unit on the release RTL, unless its row says otherwise. Cells are the
+unit. The sequencer, input transform, kernel transform, accumulator and
+post-processing rows are on the RTL with stride-2 F(2x2), whose changes they
+carry. The other units' rows are on the release 1.0 RTL; stride-2 F(2x2)
+changed no logic of theirs. Cells are the
 standard cells of the routed unit. Slacks are in ps, from the routed unit
 timed again at each corner. DRC is the router's count. Layout time and peak
 memory cover the layout steps, which ``make pnr`` prints. Synthesis and the
@@ -120,7 +127,7 @@ checks come on top.
      - Layout time
      - Peak memory
    * - cmd
-     - whole
+     - whole (note 7)
      - 9,891
      - 0
      - 58.6%
@@ -160,43 +167,43 @@ checks come on top.
      - 3.6 GB
    * - seq
      - whole
-     - 59,439
+     - 60,394
      - 0
-     - 51.6%
-     - 194.0
-     - 32.9
-     - 795.8
-     - 7.8
+     - 51.3%
+     - 246.9
+     - 32.7
+     - 811.5
+     - 7.5
      - 0
      - proved
      - 1.0 min
      - 1.0 GB
    * - itx
-     - whole
-     - 307,513
+     - whole (note 6)
+     - 301,832
      - 0
-     - 56.7%
-     - 369.3
-     - 31.8
-     - 1,169.6
-     - 4.0
-     - 0
-     - proved (note 6)
-     - 13.2 min
-     - 3.6 GB
-   * - ktx
-     - whole (note 7)
-     - 369,817
-     - 0
-     - 49.6%
-     - 601.9
-     - 20.4
-     - 980.2
-     - 7.6
+     - 54.9%
+     - 349.4
+     - 38.5
+     - 1,093.5
+     - 5.9
      - 0
      - proved
-     - 9.8 min
-     - 4.7 GB
+     - 8.4 min
+     - 3.6 GB
+   * - ktx
+     - whole
+     - 394,195
+     - 0
+     - 50.5%
+     - 462.4
+     - 18.8
+     - 842.7
+     - 8.3
+     - 0
+     - proved
+     - 5.4 min
+     - 5.0 GB
    * - mac
      - 2 of 16 position groups (note 3)
      - 157,733
@@ -212,29 +219,29 @@ checks come on top.
      - 2.2 GB
    * - acc
      - whole (note 4)
-     - 574,488
+     - 590,069
      - 160
-     - 49.9%
-     - 156.2
-     - 15.6
-     - 1,003.8
-     - 7.3
+     - 49.6%
+     - 127.1
+     - 41.7
+     - 999.5
+     - 8.1
      - 0
      - proved
-     - 33.5 min
-     - 7.0 GB
+     - 30.8 min
+     - 7.1 GB
    * - vpu
      - whole (note 5)
-     - 523,316
+     - 523,860
      - 0
-     - 49.0%
-     - 313.6
-     - 20.8
-     - 994.2
-     - 5.2
+     - 49.2%
+     - 252.8
+     - 19.0
+     - 964.3
+     - 1.0
      - 0
-     - proved (note 5)
-     - 6.4 min
+     - proved
+     - 16.6 min
      - 6.4 GB
 
 Notes on the rows:
@@ -279,31 +286,26 @@ Notes on the rows:
    the shared FP32 normalize block. Its layout took 13.0 minutes on a machine
    loaded with other jobs (5.6 minutes on the RTL before), and its proof 9.6
    minutes and 3.1 GB.
-4. The accumulator's first run on the release RTL routed with no DRC
-   violation but was stopped in its final report to free a layout slot. The
-   row gives the second run, which passed ``make pnr``.
+4. The accumulator's proof took 3.2 minutes with a peak of 13.2 GB.
+
 5. The post-processing is laid out whole. Its RTL has no parameter that sets
    its lane or pixel count (``LANES`` and ``DRAIN_PX`` are constants of the
-   shared package), so it has no reduced size from the same RTL. The row is
-   the run on the release RTL (447,182 cells after synthesis). Its proof took
-   9.5 minutes with a peak of 11.3 GB, inside the budget of 10,800 s. Earlier
-   layouts of older RTL took up to 48.6 minutes and 6.5 GB on a loaded
-   machine, and one was ended by the out-of-memory killer in clock tree
-   synthesis while other jobs held most of the memory.
+   shared package), so it has no reduced size from the same RTL. Its proof
+   took 11.6 minutes with a peak of 11.6 GB, inside the budget of 10,800 s.
+   Earlier layouts of older RTL took up to 48.6 minutes and 6.5 GB on a
+   loaded machine, and one was ended by the out-of-memory killer in clock
+   tree synthesis while other jobs held most of the memory.
 
-6. The input transform's row is the run on the release RTL, with its FP16
-   column and row sums in carry select (215,330 cells after synthesis). Its
-   proof took 3.8 minutes with a peak of 6.3 GB. On the RTL before that
-   change, whose layout also passed ``make pnr``, the proof from any power-up
-   state ran out of its budget of 7,200 s (exit 2, 11.0 GB at its peak)
-   while the machine was loaded with other jobs, and the checker reported
-   that it had found no relation between the registers of the two designs.
-   Why that RTL was so much harder to prove was not traced.
+6. The input transform's proof took 1.4 minutes with a peak of 6.6 GB, and
+   3.8 minutes on the release 1.0 RTL. On the RTL before its FP16 column and
+   row sums went to carry select, the proof from any power-up state ran out
+   of its budget of 7,200 s (exit 2, 11.0 GB at its peak) while the machine
+   was loaded with other jobs, and the checker reported that it had found no
+   relation between the registers of the two designs. Why that RTL was so
+   much harder to prove was not traced.
 
-7. The kernel transform's row is on the RTL before a comment was added to its
-   lanes. That change alters no logic, so the unit was not laid out again.
-   The command processor's row is on the RTL that clears ``STATUS.BUSY``
-   when an abort ends or the engine halts.
+7. The command processor's row is on the release 1.0 RTL, which clears
+   ``STATUS.BUSY`` when an abort ends or the engine halts.
 
 The proofs leave the power-up value of every register free. Where the
 reference that the checker writes from the RTL holds an X (cmd, seq, itx and

@@ -53,7 +53,7 @@ reference model. Open items and measured limits are in
 | MAC array busy from first to last tile, 56x56x64-to-64 INT8 F(2x2), 150-cycle read latency, ready low on 20% of cycles | at least 85% | 99.75% (50,176 of 50,303 cycles) | `make perf` |
 | F(2x2) cycles over direct cycles on that layer | at most 0.5 | 0.419 (56,953 against 135,974) | `make perf` |
 | DMA read bandwidth, long box, 200-cycle read latency | at least 90% | 99.4% (32,768 beats in 32,968 cycles) | `make dma-bw` |
-| RTL line and branch coverage | at least 90% | 99.9% lines, 99.4% branches, 94 of 94 cover points | `make coverage` |
+| RTL line and branch coverage | at least 90% | 99.9% lines, 99.5% branches, 94 of 94 cover points | `make coverage` |
 | FP16 F(2x2) accuracy, largest error over the sum of absolute products, 1/3/8/64 input channels | under 2^-9 | 2^-11.05 worst (RTL runs), 2^-11.07 worst (model) | `make accuracy` |
 | FP16 F(4x4) accuracy, same measure | under 2^-7 | 2^-11.36 worst (RTL runs), 2^-11.05 worst (model) | `make accuracy` |
 | Mutants killed | 30, at most two waived | 51 of 53 rows killed, 2 waived as equivalent | `make mutants` |
@@ -94,14 +94,21 @@ weight reads allow, at least 64.0%, and that aim is not met.
 ## Synthesis and layout
 
 The full-size design is synthesized unit by unit and timed whole by
-`make synth`. Every path of the layout estimate and the timing of the whole
-design meet 400 MHz at the slow corner, the whole design with 6 ps to spare
-(two runs, the same figure), with 2,599,694 cells and 842,215 um2.
-`make gls` passes on that netlist: it leaves reset from X with every control
-output known and runs one top-level case.
+`make synth`. On the release 1.0 RTL every path of the layout estimate and
+the timing of the whole design meet 400 MHz at the slow corner, the whole
+design with 6 ps to spare (two runs, the same figure), with 2,599,694 cells
+and 842,215 um2. On the RTL with stride-2 F(2x2) every path of the layout
+estimate still meets the clock, but the timing of the whole design misses it
+by 147 ps (two runs, the same figure), with 2,634,513 cells and
+846,325 um2. Its worst path is the INT8 post-processing lanes' residual add,
+whose RTL did not change (`doc/known_issues.rst`). `make gls` passes on the
+netlists of both: it leaves reset from X with every control output known and
+runs one top-level case.
 
 `make pnr` lays out each unit and `make equiv` proves each routed netlist
-equal to its RTL. On the release RTL, `make pnr` passes for every unit: each
+equal to its RTL. On the release 1.0 RTL, and for the five units that
+stride-2 F(2x2) changed (sequencer, input transform, kernel transform,
+accumulator, post-processing) again on the RTL with it, `make pnr` passes for every unit: each
 routes with no router DRC violation and no negative setup or hold slack at
 the WC and BC corners at 400 MHz. `make equiv` proves the routed netlist equal
 to its RTL for every unit: the command processor, the DMA, the scratchpad,
@@ -173,20 +180,18 @@ with its run time, the load average and the processor time of all its steps.
 To try a clean clone as CI sees it, run `env -i PATH="$PATH" TERM=dumb
 .ci/run`. Without `HOME` it uses `build/home`.
 
-A run of `.ci/run` on a clean clone of the release RTL with an empty
-environment, on an 8-processor machine that was also running two full-size
-syntheses and a layout (load average 24 to 28), passed every step in
-1,632 s. Its closing line gave 9,849 s of processor time, so it needs at
-least 1,231 s on 8 idle processors and about 4,900 s on 2. Of that,
-`make test` took 5,553 s for its 780 cases. `make coverage` ran the 51 cases
-of `dv/cov/cases.list` and the 27 newer cases that the list does not name
-yet, and the build of the top-level testbench took 805 s of processor time.
-The simulator runs on one thread, and a proof task holds two slots.
-The next run, on a clean clone of the same RTL with nothing else heavy on
-the machine, passed every step in 1,406 s, with 10,349 s of processor time
-by its closing line (at least 1,293 s on 8 idle processors and about
-5,200 s on 2). Its load average still reached 13 to 16 (see
-`doc/known_issues.rst`).
+On the release 1.0 RTL a run of `.ci/run` on a clean clone with an empty
+environment, alone on an 8-processor machine, passed every step in 1,406 s,
+with 10,349 s of processor time by its closing line. With stride-2 F(2x2),
+a run on a clean clone with an empty environment, on the same machine while
+it also ran layouts (load average 20 to 26), passed every step in 1,983 s.
+Its closing line gave 12,966 s of processor time, so it needs at least
+1,620 s on 8 idle processors and about 6,500 s on 2, which leaves only
+about a tenth of a two-hour CI budget. Of that, `make test` took 5,992 s for
+its 881 cases, and `make coverage` ran the 51 cases of `dv/cov/cases.list`
+and the 102 newer cases that the list does not name yet (3,185 s). The
+simulator runs on one thread, and a proof task holds two slots. The load
+average of a run exceeds its slots (see `doc/known_issues.rst`).
 
 ## Documents
 
