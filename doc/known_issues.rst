@@ -85,7 +85,7 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Full-size synthesis (``make synth``) on the release 1.0 RTL
      - meets 400 MHz at the slow corner on that RTL, with 6 ps to spare in the timing of the whole design. The first run of ``make synth`` on that RTL, in an empty build folder on 6 threads, gave a whole-design slack of +6 ps, 2,599,694 cells and 842,215 um2, and took 12.5 minutes on the shared machine at a load average of about 26, with a peak of 5.8 GB. A second run in another empty build folder gave the same figures and wrote the same netlist and the same estimate, cell, border and endpoint reports, byte for byte, so the spread between the runs is 0 ps. It took 3.7 minutes at a lower load, with a peak of 5.9 GB. The nine units are synthesized apart and the whole design is timed across the unit borders. Synthesis aims at 94% of the period, and every slack here is read against the full 2,500 ps. The worst path of the whole-design timing lies in the INT8 post-processing lanes, at the residual add (``u_vpu/g_pixel[0].g_lane[4].u_lane.res_r`` to ``y_sum_r``). Synthesis names only the worst path of that timing, so no endpoint of it fails, but how close the next ones come is not known. Its timing with ideal clocks and no repair lists endpoints down to -318 ps, but it ranks them otherwise, as the run below shows, so it does not stand in for that list. Every path that the layout estimate lists (134, the latest of each kind in each unit and across the borders) meets the clock against its unit's own unused share of the period, and the closest is the command processor's ``o_ring_mask`` into the sequencer, with +12.0 ps. On the RTL before the input transform's carry-select sums, two runs in empty build folders both gave -52 ps, 2,572,711 cells and 839,313 um2, with the same netlist and reports byte for byte (a spread of 0 ps), in 8.0 and 4.6 minutes and at most 6.2 GB. Their worst path of the whole-design timing lay in the FP16 input transform's lanes, in the row stage of (B^T d) B (``u_itx/u_fp.g_lane[0].u_lane.t_r`` to ``v_r``), which had +62.8 ps in the input transform's own estimate. That endpoint was not among the 200 worst endpoints of the timing with ideal clocks, which reached -197 ps and lay in the MAC array, the accumulator and the post-processing. On the RTL before the post-processing's last change, a run of ``make synth`` in an empty build folder gave a whole-design slack of -121 ps, 2,590,000 cells and 841,515 um2, with the worst path in the first stage of the FP16 lanes' leaky slope multiplier (``u_vpu/g_fp_lane[7].u_fp_lane.leaky_r`` to ``u_leaky.s1_part_r``). In the post-processing's own estimate that stage's latest path (lane 2) had +18.6 ps against the full period. That path ran through a chain of 25 full adders behind the slope bits, whose first gates drove 9 to 13 fF each. Since the lanes take their slope, scale and residual scale unpacked and tripled a stage ahead, no first stage of those multipliers is among the post-processing's latest paths in the estimate, nor among the 200 worst endpoints of the timing with ideal clocks. Synthesis leaves the buffering of two nets that drive many register data pins to layout, such as the one to the prepared slope register ``u_leaky.g_b_ahead.b_op_r`` (16 pins). That run on the earlier RTL was made once, so it has no spread of its own. No clock was relaxed and no exception added.
    * - Per unit in the full-size run
-     - cells, area in um2, worst slack in ps of the estimate against the full period, including the paths that cross the unit's ports, and the unit's own unused share of the period in ps, in the first run on the final RTL: cmd 6,458, 914, +36.3, 78.7; dma 82,530, 15,698, +18.5, 48.7; spad 75,904, 452,538, +18.0, 35.3; seq 46,314, 6,997, +67.7, 80.6; itx 215,852, 28,639, +12.2, 39.1; ktx 311,922, 41,690, +63.3, 75.5; mac 990,079, 132,742, +74.4, 129.7; acc 422,788, 97,462, +78.8, 102.8; vpu 447,840, 65,536, +12.2, 13.3; and +12.0 ps, 18.8 for the paths of the top itself. Synthesis aims at 94% of the period, and with the units built apart its estimate leaves each unit its own share of the period unused, where a flat build leaves 6% (150 ps). ``make synth`` reads each unit's share from the estimate and adds it to that unit's slacks, so these figures count against the full 2,500 ps. Before that, it added 150 ps to every unit and printed slacks 20 to 137 ps too high. The input transform's worst is now its scratchpad request port (``o_sp_valid``), and the post-processing's its scratchpad read address port (``o_spr_addr``). Before the input transform's carry-select sums it had 189,012 cells, 25,706 um2, +27.7 ps and a share of 75.7 ps, and spad had 75,761 cells, 452,568 um2 and +17.1 ps, the other units as above. On the RTL before the post-processing's last change the slacks were cmd +37.2, dma +18.5, spad +17.1, seq +69.7, itx +27.5, ktx +63.3, mac +74.6, acc +78.8, vpu +15.1 and the top +12.4. No path of the estimate fails in any of these runs.
+     - cells, area in um2, worst slack in ps of the estimate against the full period, including the paths that cross the unit's ports, and the unit's own unused share of the period in ps, in the first run on the release 1.0 RTL: cmd 6,458, 914, +36.3, 78.7; dma 82,530, 15,698, +18.5, 48.7; spad 75,904, 452,538, +18.0, 35.3; seq 46,314, 6,997, +67.7, 80.6; itx 215,852, 28,639, +12.2, 39.1; ktx 311,922, 41,690, +63.3, 75.5; mac 990,079, 132,742, +74.4, 129.7; acc 422,788, 97,462, +78.8, 102.8; vpu 447,840, 65,536, +12.2, 13.3; and +12.0 ps, 18.8 for the paths of the top itself. Synthesis aims at 94% of the period, and with the units built apart its estimate leaves each unit its own share of the period unused, where a flat build leaves 6% (150 ps). ``make synth`` reads each unit's share from the estimate and adds it to that unit's slacks, so these figures count against the full 2,500 ps. Before that, it added 150 ps to every unit and printed slacks 20 to 137 ps too high. The input transform's worst is now its scratchpad request port (``o_sp_valid``), and the post-processing's its scratchpad read address port (``o_spr_addr``). Before the input transform's carry-select sums it had 189,012 cells, 25,706 um2, +27.7 ps and a share of 75.7 ps, and spad had 75,761 cells, 452,568 um2 and +17.1 ps, the other units as above. On the RTL before the post-processing's last change the slacks were cmd +37.2, dma +18.5, spad +17.1, seq +69.7, itx +27.5, ktx +63.3, mac +74.6, acc +78.8, vpu +15.1 and the top +12.4. No path of the estimate fails in any of these runs.
    * - Post-processing FP stages
      - every FP32 multiplier of the FP16 lanes, and every FP32 adder of the FP16 lanes and of the FP16 pooling, normalizes in one stage and rounds in the next. The INT8 lanes split the residual add from its saturation and wait at the end, the multiplier setting of the INT8 lanes has one copy per pixel, and the lanes of both formats take 19 cycles. The scale, the residual scale and the leaky slope of the FP16 lanes are constant for a job, so each lane now takes them into its multipliers a stage ahead of the value. There they are unpacked (significand with its hidden bit, exponent, zero, infinity and NaN flags) and tripled, into registers of the lane's own under ``keep`` in place of the ``dont_touch`` copies. The product stage splits the value, not the operand, into quarters, and each pair of the value's bits picks 0, b, 2b or 3b, so neither a recoding of the operand nor a decoding of its exponent is left on that stage. The lanes' latency, their order and every result are unchanged. The worst path of the full-size run (-121 ps, ``leaky_r`` to ``u_leaky.s1_part_r``) ran from the slope copy through the recoding that synthesis builds from the operand's bits, whose nets each drive some 24 partial-product gates. Under ``dont_touch`` the slope net gets no buffer, and in the FP16 lane alone one slope bit drove 17.9 fF through the smallest inverter (256 ps slew). The whole-design timing counts such nets with longer wires and less repair than the unit's estimate, which turned the estimate's +18.6 ps into -121 ps. An earlier form of this change, which unpacked the operands into kept registers but still split the operand into quarters, made the full-size synthesis of ``make synth`` miss by 193 ps at the scale multiplier's operand register. So the hidden-bit and zero-detect logic was not the cause, and the operand's fan-out into the quarter products was. A probe outside the suite, eight FP16 lanes behind a shared two-context slope register synthesized alone, shows the same order. The worst first-stage path of its timing without repair was -22.1 ps before, -95.5 ps in the earlier form and +25.6 ps now, where it starts at the value, and its estimate met the clock with 154, 152 and 162 ps to spare. The normalize stage of the same multipliers (``s2_exp_r`` to ``s3_value_r``) has -107 ps in that timing of the probe now, against -90 ps before, and it moved by 82 ps between two runs of the same logic written two ways, so it may become the worst path of the full-size run. The FP16 lane alone had 10,101 cells, 1,388 um2 and 156 ps to spare before, and has 9,826 cells, 1,358 um2 and 167 ps to spare now, with no first stage of the scale, residual scale or leaky multipliers among its latest paths. ``pnp_vpu`` alone had 453,175 cells and 156 ps to spare before, and 449,143 cells and 112 ps to spare in the earlier form, whose latest path was the INT8 lanes' zero-point add (``corr_r`` to ``sum_r``), which this change does not touch, and it was not run alone on this RTL. With this change alone the full-size synthesis missed the clock by 75 ps, in the FP16 input transform's lanes (see the next entry). With that fixed as well, ``make synth`` meets the clock with 6 ps to spare, and no first stage of the FP16 scale, residual scale or leaky multipliers is among its latest paths. The INT8 lanes' leaky product was not changed. In the full-size run of the earlier form its path from the per-pixel slope copy (``leaky_mult_r``, under ``dont_touch``) had 23 ps to spare against the full period in the unit's estimate.
    * - Input transform FP16 lanes
