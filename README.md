@@ -5,7 +5,7 @@ ADAS SoC. It runs one convolution layer per descriptor from a ring in memory,
 with 1,024 INT8 multiply-accumulate cells (256 FP16 multipliers with FP32
 accumulation), a 1 MiB activation scratchpad, a 256 KiB weight buffer, a
 256-bit AXI4 master and an APB4 register slave. Release 1.0 of the block
-is tagged `v1.0`. Stride-2 Winograd came after it.
+is commit `a22fbca` (tag `v1.0`), and stride-2 Winograd came after it.
 
 ```
  APB4 --> pnp_cmd --descriptor--> pnp_seq (tiler, sequencer, scoreboard)
