@@ -15,6 +15,17 @@ PERF_REPORTED := measure_fp16_56x56_f2 measure_fp16_56x56_f4 measure_fp16_56x56_
 # 14 tiles, so its passes are shorter than the 64 cycles of a 16-tile batch.
 PERF_WSET := measure_fp16_56x56_f4
 
+# Awk rules that read each log's name, its CYCLE and MAC_BUSY register reads,
+# the testbench's MAC busy line and its pass line, shared by the figure readers
+PERF_COUNTERS = \
+	FNR == 1 { n++; name[n] = FILENAME; sub(/.*\//, "", name[n]); sub(/\.s1\.log$$/, "", name[n]) } \
+	/ register 0x050 reads / { cycle_lo[n] = substr($$NF, 2, length($$NF) - 2) } \
+	/ register 0x054 reads / { cycle_hi[n] = substr($$NF, 2, length($$NF) - 2) } \
+	/ register 0x058 reads / { count_lo[n] = substr($$NF, 2, length($$NF) - 2) } \
+	/ register 0x05c reads / { count_hi[n] = substr($$NF, 2, length($$NF) - 2) } \
+	/^MAC busy: / { busy[n] = $$3; span[n] = $$5 } \
+	/^TEST PASSED/ { passed[n] = 1 }
+
 .PHONY: perf perf-targets perf-reported perf-stride2
 
 perf: perf-targets perf-reported perf-stride2
@@ -30,13 +41,7 @@ perf-targets:
 		--out $(PERF_DIR)/test
 	@echo "perf: reading the figures from $(PERF_DIR)/test"
 	@awk -v busy_min=$(PERF_BUSY_MIN) -v ratio_max=$(PERF_RATIO_MAX) ' \
-	  FNR == 1 { n++; name[n] = FILENAME; sub(/.*\//, "", name[n]); sub(/\.s1\.log$$/, "", name[n]) } \
-	  / register 0x050 reads / { cycle_lo[n] = substr($$NF, 2, length($$NF) - 2) } \
-	  / register 0x054 reads / { cycle_hi[n] = substr($$NF, 2, length($$NF) - 2) } \
-	  / register 0x058 reads / { count_lo[n] = substr($$NF, 2, length($$NF) - 2) } \
-	  / register 0x05c reads / { count_hi[n] = substr($$NF, 2, length($$NF) - 2) } \
-	  /^MAC busy: / { busy[n] = $$3; span[n] = $$5 } \
-	  /^TEST PASSED/ { passed[n] = 1 } \
+	  $(PERF_COUNTERS) \
 	  END { \
 	    bad = 0; \
 	    if (n != 2) { print "perf: FAILED: expected two logs, read " n; exit 1 } \
@@ -74,18 +79,12 @@ perf-reported:
 		--out $(PERF_DIR)/reported/test --timeout 7200
 	@echo "perf: reading the figures from $(PERF_DIR)/reported/test"
 	@awk ' \
-	  FNR == 1 { n++; name[n] = FILENAME; sub(/.*\//, "", name[n]); sub(/\.s1\.log$$/, "", name[n]) } \
-	  / register 0x050 reads / { cycle_lo[n] = substr($$NF, 2, length($$NF) - 2) } \
-	  / register 0x054 reads / { cycle_hi[n] = substr($$NF, 2, length($$NF) - 2) } \
-	  / register 0x058 reads / { count_lo[n] = substr($$NF, 2, length($$NF) - 2) } \
-	  / register 0x05c reads / { count_hi[n] = substr($$NF, 2, length($$NF) - 2) } \
-	  /^MAC busy: / { busy[n] = $$3; span[n] = $$5 } \
+	  $(PERF_COUNTERS) \
 	  /^Weight sets layer 0: / { \
 	    text = $$0; sub(/.*swap to full longest /, "", text); split(text, word, " "); wset_long[n] = word[1]; \
 	    text = $$0; sub(/.*later of swap and request to full longest /, "", text); split(text, word, " "); wset_start[n] = word[1]; \
 	    text = $$0; sub(/.*swap to swap shortest /, "", text); split(text, word, " "); wset_pass[n] = word[1]; \
 	  } \
-	  /^TEST PASSED/ { passed[n] = 1 } \
 	  END { \
 	    bad = 0; \
 	    printf "%-28s %10s %10s %10s %11s\n", "case", "cycles", "MAC_BUSY", "span", "busy share"; \
@@ -139,13 +138,7 @@ perf-stride2:
 		--out $(PERF_S2_DIR)/test --timeout 7200
 	@echo "perf-stride2: reading the figures from $(PERF_S2_DIR)/test"
 	@awk -v busy_aim=$(PERF_S2_BUSY_AIM) -v ratio_aim=$(PERF_S2_RATIO_AIM) ' \
-	  FNR == 1 { n++; name[n] = FILENAME; sub(/.*\//, "", name[n]); sub(/\.s1\.log$$/, "", name[n]) } \
-	  / register 0x050 reads / { cycle_lo[n] = substr($$NF, 2, length($$NF) - 2) } \
-	  / register 0x054 reads / { cycle_hi[n] = substr($$NF, 2, length($$NF) - 2) } \
-	  / register 0x058 reads / { count_lo[n] = substr($$NF, 2, length($$NF) - 2) } \
-	  / register 0x05c reads / { count_hi[n] = substr($$NF, 2, length($$NF) - 2) } \
-	  /^MAC busy: / { busy[n] = $$3; span[n] = $$5 } \
-	  /^TEST PASSED/ { passed[n] = 1 } \
+	  $(PERF_COUNTERS) \
 	  END { \
 	    bad = 0; \
 	    if (n != 4) { print "perf-stride2: FAILED: expected four logs, read " n; exit 1 } \
