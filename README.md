@@ -43,8 +43,7 @@ is commit `a22fbca` (tag `v1.0`), and stride-2 Winograd came after it.
   descriptor.
 
 Every feature of the requirements is built and bit-exact against the
-reference model. Open items and measured limits are in
-`doc/known_issues.rst`.
+reference model. Open items and measured limits are listed in Known issues.
 
 ## Measured results
 
@@ -69,6 +68,10 @@ reference model. Open items and measured limits are in
 | 112x112x64-to-64 FP16 stride-2 F(2x2) with PAD, cycles and array busy | none | 390,361, 100.00% | `make perf` |
 | 112x112x64-to-64 INT8 stride-2 F(2x2) at an IN row pitch of 4 modulo 16, cycles and array busy | none | 197,754, 50.00% | `make perf` |
 | 14x14x512-to-7x7x512 INT8 stride 2, cycles and array busy: stride-2 F(2x2), direct | none | 420,922, 36.00%; 488,032, 54.43% | `make perf-deep` |
+
+The requirements set no figure for stride-2 F(2x2). The two targets given
+for the 112x112x64-to-64 layer are the design's own aims, which `make perf`
+prints beside its figures without failing on them.
 
 Deep and narrow INT8 layers, all from `make perf-deep`, with 150-cycle reads
 and ready low on 20% of cycles. Array busy counts from the first to the last
@@ -101,9 +104,9 @@ and 842,215 um2. On the RTL with stride-2 F(2x2) every path of the layout
 estimate still meets the clock, but the timing of the whole design misses it
 by 147 ps (two runs, the same figure), with 2,634,513 cells and
 846,325 um2. Its worst path is the INT8 post-processing lanes' residual add,
-whose RTL did not change (`doc/known_issues.rst`). `make gls` passes on the
-netlists of both: it leaves reset from X with every control output known and
-runs one top-level case.
+whose RTL did not change (see Known issues, Synthesis and layout). `make gls`
+passes on the netlists of both. It leaves reset from X with every control
+output known and runs one top-level case.
 
 `make pnr` lays out each unit and `make equiv` proves each routed netlist
 equal to its RTL. On the release 1.0 RTL, and for the five units that
@@ -123,8 +126,8 @@ scratchpad is laid out at a quarter of its size (`LINES` 1024 and
 `WBUF_WORDS` 1024 in `syn/pnp_spad.mk`), because the full size did not
 route. Both use the same RTL, constraints and layout settings as the full
 size. Every other unit is laid out whole, the post-processing included,
-because it has no parameter for a smaller size. `doc/known_issues.rst` gives
-every figure.
+because it has no parameter for a smaller size. Known issues gives every
+figure under Synthesis and layout.
 
 ## Running
 
@@ -135,8 +138,8 @@ make test       # the model's cases, the model checks and every testbench
 make formal     # proofs of descriptor ordering and scoreboard ownership
 make coverage   # line, branch and cover-point coverage under Verilator
 make mutants    # the mutant table against each unit's tests
-make perf       # the throughput targets on the 56x56x64-to-64 layer, and the FP16 figures
-make perf-deep  # the deep and narrow layers above
+make perf       # the throughput targets, the FP16 and stride-2 figures, then make perf-deep
+make perf-deep  # the deep and narrow layers above (hours)
 make dma-bw     # the DMA read bandwidth
 make accuracy   # the FP16 accuracy targets, on RTL runs and through the model
 make synth      # full-size synthesis at the slow corner (outside CI)
@@ -166,7 +169,8 @@ longest measured run time for a proof (`dv/formal/limits.list`), at least
 1,200 s. A case that hits its limit fails, and its line says so. `make test`
 ends with its ten slowest cases, each with its run time, processor time and
 limit. `dv/tests/tests.list` lists the cases and says which are long and why.
-Which tool runs each step, and their versions, are in `tools/README.rst`.
+Tool flow, in `tools/`, says which tool runs each step and gives their
+versions.
 
 ## CI
 
@@ -191,18 +195,19 @@ about a tenth of a two-hour CI budget. Of that, `make test` took 5,992 s for
 its 881 cases, and `make coverage` ran the 51 cases of `dv/cov/cases.list`
 and the 102 newer cases that the list does not name yet (3,185 s). The
 simulator runs on one thread, and a proof task holds two slots. The load
-average of a run exceeds its slots (see `doc/known_issues.rst`).
+average of a run exceeds its slots (see Known issues, Load of the CI run).
 
 ## Documents
 
-| Document | Contents |
-|---|---|
-| `doc/interface.rst` | the specification: ports, registers, descriptor, memory formats, tiling, numerics, errors and the outcome where requests meet. Verify against this |
-| `doc/architecture.rst` | the units and what passes between them |
-| `doc/design_review.rst` | findings of the plan reviews and the tests that cover them |
-| `doc/known_issues.rst` | measured limits, synthesis and layout results, verification limits |
-| `sw/pnp_regs.h` | the register map and descriptor layout for software |
-| `tools/README.rst` | which tool runs each step, and their versions |
+| Document | File | Contents |
+|---|---|---|
+| Interface specification | `doc/interface.rst` | ports, registers, descriptor, memory formats, tiling, numerics, errors and the outcome where requests meet. Verify against this |
+| Microarchitecture | `doc/architecture.rst` | the units and what passes between them |
+| Design review findings | `doc/design_review.rst` | findings of the plan reviews and the tests that cover them |
+| Known issues | `doc/known_issues.rst` | measured limits, synthesis and layout results, verification limits |
+| Register header | `sw/pnp_regs.h` | the register map and descriptor layout for software |
+| Tool flow | `tools/README.rst` | which tool runs each step, and their versions |
+| Top-level testbench, Reference model and top-level cases, Formal proofs, Coverage, Mutants | `README.rst` in `dv/tb`, `dv/model`, `dv/formal`, `dv/cov` and `dv/mutants` | how each part of the verification runs |
 
 ## Folders
 
