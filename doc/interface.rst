@@ -9,10 +9,10 @@ writes the outputs back to memory or into its scratchpad. Loads, computation
 and stores of neighbouring bands and layers overlap, and the block orders
 them so that no unit uses data that another unit has not finished with.
 
-This document gives everything that is seen at the ports and registers, and
-it is the reference for verification. Where two requests can meet on one
-register or resource, Where requests meet gives the outcome, or says that the
-order is free.
+Everything that is seen at the ports and registers is specified here, and
+verification works from this specification. Where two requests can meet on one
+register or resource, the outcome, or that the order is free, is given under
+Where requests meet.
 
 Ports and clocking
 ------------------
@@ -759,8 +759,9 @@ blocks (even pixel in bytes 0 to 7) or one FP16 pixel block.
 
 A layer moves its data through up to six regions of the scratchpad: IN0,
 IN1, RES0, RES1, OUT0 and OUT1. The two regions of a kind alternate, so
-that one can be loaded or stored while the other is in use. Each region has its base from the descriptor and the row and plane pitch of
-its kind, in words. Pixel (x, y) of plane p of a region is in word
+that one can be loaded or stored while the other is in use. Each region has
+its base from the descriptor and the row and plane pitch of its kind, in
+words. Pixel (x, y) of plane p of a region is in word
 ``base + p*plane_pitch + y*row_pitch + (x >> 1)`` in INT8 and
 ``base + p*plane_pitch + y*row_pitch + x`` in FP16. A region's extent runs
 from its base to its last used word. The RES regions are used only with RES
@@ -929,10 +930,11 @@ an infinity.
 Batches
 ~~~~~~~
 
-The tiles of a band are computed in batches of at most the Batch of Tiles
-per mode. If a tile row holds no more tiles than that, a batch is as many whole tile
-rows as fit. Otherwise a batch is a segment of one row of at most that many
-tiles. Batches never cross a band and always start at an even tile column.
+The tiles of a band are computed in batches of at most the tiles that the
+Batch column of Tiles per mode gives. If a tile row holds no more tiles than
+that, a batch is as many whole tile rows as fit. Otherwise a batch is a
+segment of one row of at most that many tiles. Batches never cross a band
+and always start at an even tile column.
 With pooling in a direct mode, batches hold complete pairs of tile rows, or
 segments of up to 32 tile columns across both rows of a pair, and the tiles
 come in the order (y, c), (y+1, c), (y, c+1), (y+1, c+1) and so on, so each
@@ -1276,7 +1278,8 @@ tiles would need 2,304 accumulator entries per channel block against the
 that fits, and a 16-tile pass still keeps the array busy for 64 cycles. That
 is long enough to load the next weight set when its weights are in the weight
 buffer at least 17 cycles before the swap. A set whose weights arrive later
-stalls the array until it is full (see the known issues).
+stalls the array until it is full (see Known issues, Late weight requests in
+FP16).
 
 Accuracy
 ^^^^^^^^
@@ -1342,13 +1345,12 @@ Load bursts
 ~~~~~~~~~~~
 
 A load reads, for each row of its box, the bytes that lie inside the image
-(for a weight or parameter load, its whole linear range). The input loads of
-a stride-2 F(2x2) layer take the effective image of EW by EH pixels as the
-image (see Stride-2 phases). Every load burst
-lies inside one aligned 512-byte block of 16 beats, so it never crosses a
-4 KiB boundary, and a row that touches several blocks is read in one burst
-per block. Rows without bytes to read (pad rows above or below the image,
-rows of a box wholly left or right of it) cost no read.
+(for a weight or parameter load, its whole linear range), where the image of
+a stride-2 F(2x2) input load is its effective image (see Stride-2 phases).
+Every load burst lies inside one aligned 512-byte block of 16 beats, so it
+never crosses a 4 KiB boundary, and a row that touches several blocks is read
+in one burst per block. Rows without bytes to read (pad rows above or below
+the image, rows of a box wholly left or right of it) cost no read.
 
 Each load that Loop orders names is one load task, and a layer cut into
 column strips issues its loads for each strip. An input or residual task's
@@ -1552,7 +1554,7 @@ the table names it.
    * - Case
      - Outcome
    * - PROD_IDX written during an abort, up to and including the cycle in which the abort ends
-     - the write takes effect, and the descriptors it queues are discarded when the abort ends, because CONS_IDX then takes the new PROD_IDX
+     - the write takes effect, and the descriptors it queues are discarded when the abort ends, because CONS_IDX then takes the new PROD_IDX (see Abort)
    * - ABORT in the cycle that a descriptor completes
      - the descriptor completes (CONS_IDX advances, and DONE is set if flagged). No descriptor completes after that cycle
    * - An error of a descriptor in the cycle of its completion
@@ -1564,7 +1566,7 @@ the table names it.
    * - CTRL.ERR_CLEAR for a failing descriptor with EVENT_WAIT set
      - its first start consumed the flags, so the rerun waits for them again. The same holds for younger descriptors that had started. Set the flags again, or rewrite the descriptors
    * - Abort or error halt while event flags are set
-     - EVENT keeps its value. Flags consumed by discarded descriptors stay clear, and those descriptors set no flags
+     - EVENT keeps its value. Flags consumed by discarded descriptors stay clear, and those descriptors set no flags (see Fence and events)
 
 .. list-table:: Errors and abort
    :header-rows: 1
