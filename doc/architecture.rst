@@ -6,8 +6,8 @@ command processor fetches descriptors and hands them to the tiler. The tiler
 turns each layer into loads, compute tasks and stores. A scoreboard of ten
 region slots lets the load of the next band, the computation of this band and
 the store of the previous band run at the same time without one unit touching
-data that another still owns. Compute is weight-stationary: a weight set stays
-in the array for a whole batch of up to 64 tiles while the tiles stream
+data that another still owns. Compute is weight-stationary. A weight set
+stays in the array for a whole batch of up to 64 tiles while the tiles stream
 through at one a cycle.
 
 .. code-block:: text
@@ -27,8 +27,7 @@ The shared types live in ``pnp_pkg``: the decoded descriptor, the DMA task,
 the array step, the weight request and the drain job and beat. Every unit
 connects to its neighbours only through these types, so you can test each
 unit alone against models of the others. The behaviour seen at the ports is
-specified in the interface specification. This document describes how the
-units produce it.
+given by the interface specification, and the units below produce it.
 
 Units
 -----
@@ -222,13 +221,13 @@ tiles, the sub-kernels, the matrices, the effective image and the numerics.
    * - ``pnp_seq``
      - checks 3 and 5 as changed, layer geometry with 3x3 tiles, the effective image as the image width and height of the input load tasks, and four phase passes per block pair in both loop orders. Each step carries ``round`` = phase with ``ix = 6*tj`` and ``iy = 6*ti``, each weight request ``round`` = phase with ``tap`` 0, and each drain job ``stride2``
    * - ``pnp_dma``
-     - none: the effective image reaches it as the task's image size, and pixels beyond it are padded like pixels outside the image
+     - none, because the effective image reaches it as the task's image size, and pixels beyond it are padded like pixels outside the image
    * - ``pnp_itx``
      - phase-tile fetch of every second row and pixel (three new phase columns a tile after the first of a tile row), the forced zeros, and B'^T d B' in both formats. In INT8 a phase takes only the pixel of its own column parity from each word
    * - ``pnp_ktx``
      - reads the pair's raw block again for every phase pass, picks the phase's taps, fills the 2x2 sub-kernel with padding taps, and forms (2G') g (2G')^T or G' g G'^T. The weight sum runs over the four passes of a pair, each adding its own taps. The weight buffer layout does not change
    * - ``pnp_mac``
-     - none: transformed weights of 11 bits and inputs of 10 bits fit the 12x12 cells
+     - none, because transformed weights of 11 bits and inputs of 10 bits fit the 12x12 cells
    * - ``pnp_acc``
      - A'^T M A' in INT8 and FP32. A tile drains as three row beats of three pixels (``data[0..2]``, ``data[3]`` zero, ``quad`` clear) in INT8, and as nine one-pixel beats, row by row, in FP16
    * - ``pnp_vpu``
@@ -241,21 +240,23 @@ specification's conflict-free IN row pitch for this mode differs from the
 other Winograd modes.
 
 The kernel transform needs at least 9 cycles to read the raw block of each
-phase pass, and its fill takes longer than a pass of 9 tiles or fewer. Layers
-with such short passes run at the pace of the weight sets, and the
-specification tells software to keep the smallest of them in direct stride 2.
+phase pass, and an INT8 set takes 16 cycles to fill. Shorter passes run at
+the pace of the weight sets, so layers with an output of 9x9 or smaller gain
+little over direct stride 2, and the specification leaves their mode to
+software. The swap adds to each fill (see Known issues, Short passes), so
+the 14x14x512-to-7x7x512 layer of ``make perf-deep`` keeps the array busy in
+36.00% of cycles, 9 of every 25.
 
 Per 3x3 tile and block pair the array takes 4 steps (4 cycles in INT8),
 against 9 taps over 16-pixel tiles in direct stride 2, about 5.06 cycles for
 9 pixels. On 112x112x64-to-64 INT8 with padding (56x56 output, 19x19 tiles)
-that is 92,416 busy cycles against 129,024 in direct stride 2, or 0.716. The
-aims for that layer, at the memory model of the main throughput target, are
-the array busy in at least 85% of cycles from first to last tile and at most
-0.75 times the cycles of direct stride 2. The per-pixel ratio is 0.79, and
-the layer gains on it because direct mode leaves half of the last 16-pixel
-tile of each 56-pixel row idle. ``make perf`` runs that layer in both modes
-and in FP16, and ``make perf-deep`` runs the 14x14x512-to-7x7x512 layer in
-both modes.
+that counts 92,416 busy cycles against 129,024 in direct stride 2, or
+0.716. The aims for that layer, at the memory model of the main throughput
+target, are the array busy in at least 85% of cycles from first to last tile
+and at most 0.75 times the cycles of direct stride 2. The per-pixel ratio is
+0.79, and the layer gains on it because direct mode leaves half of the last
+16-pixel tile of each 56-pixel row idle. ``make perf`` runs that layer in
+both modes and in FP16.
 
 Post-processing
 ---------------
