@@ -8,7 +8,7 @@ deep-layer change once after it was built, and the stride-2 Winograd plan
 once before its design work. The tables keep every
 finding that held: the failing case, its severity, the fix now in the design
 or the reason for none, and the test or run that covers it. A test that is not
-written yet is marked so and listed in the known issues.
+written yet is marked so and listed in Known issues.
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +27,7 @@ written yet is marked so and listed in the known issues.
    * - 2
      - FP16 Winograd with transformed operands rounded to FP16 misses the accuracy bounds (2^-5.8 in F(4x4) at 3 channels, 2^-8.3 in F(2x2) at 1 channel)
      - target miss
-     - transformed operands are FP32 (8-bit exponent, 24-bit significand); four cells form one exact 24x24 multiplier per lane
+     - transformed operands are FP32 (8-bit exponent, 24-bit significand), and four cells form one exact 24x24 multiplier per lane
      - ``make accuracy`` at 1, 3, 8 and 64 input channels, both tile sizes
    * - 3
      - FP16 F(4x4) with finite inputs of magnitude 700: a transformed value of 70,000 overflows FP16
@@ -37,37 +37,37 @@ written yet is marked so and listed in the known issues.
    * - 4
      - streaming chunks: block 1's first chunk waits for WGT0, which the same batch task still holds
      - hang
-     - one compute task per batch, output block and chunk, each the last use of its WGT and IN slots; the accumulator carries between them
+     - one compute task per batch, output block and chunk, each the last use of its WGT and IN slots. The accumulator carries between them
      - ``seq_stream``; ``stream_chunks``, ``stream_chunks_f2``
    * - 5
      - 3x3 layers of 4,096 to 8,192 input channels need 0.75 to 2 MiB for one band, and narrow rows waste whole lines
      - layer rejected
-     - word-granular pitches from the descriptor; the streaming order chunks the band's input blocks
+     - word-granular pitches from the descriptor, and the streaming order chunks the band's input blocks
      - ``deep_1x1_8192``, ``deep_3x3_8192``, ``deep_3x3_8192_f2``
    * - 6
-     - descriptor 6's prefetch gets DECERR while descriptor 5 stores its last band; an abort-like clear drops 5's store
+     - descriptor 6's prefetch gets DECERR while descriptor 5 stores its last band, and an abort-like clear drops 5's store
      - data corruption
-     - older descriptors complete; the failing one and younger ones issue nothing more and drain; CONS_IDX stays at the failing one
+     - older descriptors complete, and the failing one and younger ones issue nothing more and drain. CONS_IDX stays at the failing one
      - ``cmd_errors``; ``err_fetch_next_decerr``, ``err_load_next_while_store``
    * - 7
      - reset in mid-traffic without resetting the AXI slave: old read data is taken as the next descriptor
      - data corruption
-     - the AXI port is in the block's reset domain and the slave port is reset with it; abort, idle, then reset stops the block without resetting the interconnect
+     - the AXI port is in the block's reset domain and the slave port is reset with it. Abort, idle, then reset stops the block without resetting the interconnect
      - ``reset_mid_traffic``, ``reset_after_abort``, ``reset_after_abort_slow_writes``, ``top_reset_first_access``, ``dma_reset``
    * - 8
      - INT8 F(2x2) with pooling and 7 tiles a row: tiles (0,6) and (1,0) were paired into one word
      - data corruption
-     - pooled pixels pair by tile-column parity within a row; an even last tile writes a padded word
+     - pooled pixels pair by tile-column parity within a row, and a last tile at an even tile column writes a padded word that the store clips
      - ``vpu_random``; ``pool_f2_w10``, ``pool_f2_w14``, ``pool_f2_w26``, ``pool_f2_w14_bands``, ``pool_f2_w14_batches_max``
    * - 9
      - 7x7x2,048 to 512 F(2x2): parameters inside a weight half push two 1x1 blocks of 8,192 channels over
      - target miss
-     - word-granular rows; parameters in their own buffer
-     - ``measure_int8_7x7_2048_f2`` in ``make perf`` with KEEP clear: 29.70% array busy; ``deep_int8_7x7_2048_f2`` in ``make perf-deep`` with KEEP: 61.29%; listed in the known issues
+     - word-granular rows, and parameters in their own buffer
+     - ``measure_int8_7x7_2048_f2`` in ``make perf`` with KEEP clear (29.70% array busy) and ``deep_int8_7x7_2048_f2`` in ``make perf-deep`` with KEEP (61.29%), listed in Known issues (Narrow deep INT8 layer)
    * - 10
      - 1x1 INT8 with 16 input channels: 192-cycle passes against a 256-cycle drain
      - throughput, no target
-     - none: a wider post-processing costs 32 more 32x32 multipliers and no figure asks for it; the limit is documented
+     - none, because a wider post-processing costs 32 more 32x32 multipliers and no figure asks for it. The limit is listed in Known issues (1x1 layers with few input channels)
      - ``measure_1x1_c16`` (array-busy figure in the README)
    * - 11
      - an FP16 layer followed by an INT8 layer: 2-stage INT8 results meet the last 4-stage FP16 results in the accumulator
@@ -77,7 +77,7 @@ written yet is marked so and listed in the known issues.
    * - 12
      - layer B loads into a region that layer A's OUT slot will still be written to: the slot was FREE between bands, so B's region check passed once and was never repeated
      - data corruption
-     - a region counts as in use until the last queued or running task of the older layer that uses it has finished; the new layer's first task waits for that
+     - a region counts as in use until the last queued or running task of the older layer that uses it has finished, and the new layer's first task waits for that
      - ``seq_cross``; ``region_wait_in_on_out``, ``region_wait_in_on_out0``, ``region_wait_out_on_in`` and their F(2x2) twins
    * - 13
      - streaming order: block 1's parameters overwrite block 0's while block 0's last chunk still computes, so block 0 is requantized with block 1's records
@@ -90,14 +90,14 @@ written yet is marked so and listed in the known issues.
      - pooled direct batches hold complete row pairs, or segments of up to 32 columns across both rows, in pair order
      - ``seq_pool``; ``pool_direct_w560_max``, ``pool_direct_w640_avg``, ``pool_direct_tc7_batches_max``, ``pool_max_tc5``, ``pool_avg_tc7``, ``pool_max_tc13`` and their twins
    * - 15
-     - descriptor 6 fails first, then older descriptor 5's write fails; only 6 is reported and 5 is taken as complete
+     - descriptor 6 fails first, then older descriptor 5's write fails. Only 6 is reported and 5 is taken as complete
      - data corruption
-     - until the halt an older descriptor's error replaces the recorded one; the halt waits for every older response
+     - until the halt an older descriptor's error replaces the recorded one, and the halt waits for every older response
      - ``cmd_errors``; ``err_younger_then_older``, ``err_younger_read_then_older_write``
    * - 16
      - FP16 depthwise with a diagonal weight set: infinity times an off-diagonal zero is NaN and spreads to all eight channels
      - data corruption
-     - off-diagonal products are forced to +0 in depthwise mode; the model computes each channel alone
+     - off-diagonal products are forced to +0 in depthwise mode, and the model computes each channel alone
      - ``fp16_depthwise_inf``, ``mac_fp_directed``
 
 Review of the FP16 plan
@@ -121,7 +121,7 @@ named here were written with the FP16 datapath.
      - FP16 accumulation as first planned, two lanes a cycle with each pair sum added to the FP32 accumulator: one FP32 addition a cycle feeds one running sum, and one accumulator row is read, added and written in four consecutive cycles
      - cannot meet timing
      - a position group works as 2 output channels by 8 lanes, the eight products of each channel form one fused dot product, and the accumulator makes one read-modify-write per row per step
-     - unit synthesis of the array and the accumulator at 400 MHz (``make synth-units``); the accumulator's hazard assertions in ``acc_fp_random`` and ``acc_fp_full_rate``
+     - unit synthesis of the array and the accumulator at 400 MHz (``make synth-units``), and the accumulator's hazard assertions in ``acc_fp_random`` and ``acc_fp_full_rate``
    * - 18
      - 1x1 FP16 with x = [1, 2^-11, 2^-12, 0, 2^-12, 0, 2^-12, 0] and w = [1, 1, 2^-12, 0, 2^-12, 0, 2^-12, 0]: rounding each pair sum gives 0x3C00, a fused sum gives 0x3C01. A bias of -0 gives -0 or +0 depending on whether the first pass writes or adds
      - model and RTL disagree
@@ -179,7 +179,7 @@ rules.
      - the specification did not say whether one load task covers one plane or every plane, nor how residual loads and the input rows of chunks are grouped, so the bursts shared across planes could not be predicted
      - specification gap
      - the specification lists the load tasks of both loop orders with their planes and rows, walked planes outermost, and states that rows of two tasks never share a burst
-     - ``dma_burst_limit`` (two tasks whose boundary rows share a beat); the sequencer bench's checks of input band and chunk planes. No top-level case compares the read bursts with the list (see the known issues)
+     - ``dma_burst_limit`` (two tasks whose boundary rows share a beat); the sequencer bench's checks of input band and chunk planes. No top-level case compares the read bursts with the list (see Known issues, Load tasks at the top level)
    * - 24
      - a residual load of a layer with SRC_SPAD set: the first condition of burst sharing read "the task reads memory (SRC_SPAD clear)", although residual, weight and parameter loads read memory whatever SRC_SPAD says
      - specification error
@@ -188,7 +188,7 @@ rules.
    * - 25
      - the Activations section still said that the block reads only the pixel blocks of the tensor, while shared bursts read the gaps between rows
      - specification error
-     - a load task may read every whole beat from the lowest to the highest byte it needs; that memory must have no read side effects and answer OKAY, and an error on a gap beat is reported against the task's descriptor. The rule is stated once, under Activations
+     - a load task may read every whole beat from the lowest to the highest byte it needs. That memory must have no read side effects and must answer OKAY, and an error on a gap beat is reported against the task's descriptor. The rule is stated once, under Activations
      - ``dma_short_err`` (SLVERR and DECERR on a gap beat and on a joined row, reported against the descriptor with the shared burst's address)
    * - 26
      - a streaming layer that kept its input widened its scratchpad footprint past min(BLOCKS, IB) planes on its own, over a resident tensor that software had placed beside it
@@ -203,7 +203,7 @@ rules.
    * - 28
      - a layer of one band still needs IN1 sized for IB planes with KEEP, although it never loads IN1
      - target miss
-     - none. It is listed in the known issues (KEEP sizes both IN regions)
+     - none. It is listed in Known issues (KEEP sizes both IN regions)
      - none
    * - 29
      - a layer with SRC_SPAD set and FENCE clear: its outcome was not stated
