@@ -32,9 +32,9 @@ Weaknesses
    * - Stride-2 F(2x2) with a 7x7 output
      - the 14x14x512-to-7x7x512 INT8 layer has passes of 9 tiles against a 16-cycle weight-set fill, so it runs at the pace of its weight sets, as the specification states. ``make perf-deep`` measures 420,922 cycles with the array busy in 36.00% of cycles from first to last tile (147,456 of 409,584), against 488,032 cycles and 54.43% in direct stride 2, so on this layer stride-2 F(2x2) still takes 0.862 times the cycles of direct stride 2. No requirement sets a figure for it.
    * - Cross-layer region wait is coarse
-     - when a new layer overlaps any region of a layer in flight, its first task waits until every older descriptor has completed. This is safe but costs overlap. It also means that the cases for design review finding 12 (``region_wait_*``) never open the race window, so they could not catch a design that repeated the original fault; the sequencer's unit test ``seq_cross`` checks the wait itself.
+     - when a new layer overlaps any region of a layer in flight, its first task waits until that layer has completed, and with it every older layer, because layers leave the sequencer's table in ring order. This is safe but costs overlap. It also means that the cases for design review finding 12 (``region_wait_*``) never open the race window, so they could not catch a design that repeated the original fault. The sequencer's unit test ``seq_cross`` checks the wait itself.
    * - 1x1 layers with few input channels
-     - the 1x1 INT8 layer with 16 input channels keeps the array busy in 41.2% of cycles (``measure_1x1_c16``), below the 50 to 75% that the pass-versus-drain limit of design review finding 10 allows. No requirement sets a figure for it.
+     - the 1x1 INT8 layer with 16 input channels keeps the array busy in 41.38% of cycles from first to last tile (8,064 of 19,489 in ``measure_1x1_c16`` of ``make test``, seed 1), below the 50 to 75% that the pass-versus-drain limit of design review finding 10 allows. No requirement sets a figure for it.
    * - Short passes
      - the sequencer issues a swap step only after the kernel transform reports a full shadow set, and the set refills only after the swap reaches the array, so passes shorter than about 20 steps leave bubbles. F(2x2) and direct batches of 56 to 64 tiles are unaffected; 16-tile FP16 F(4x4) passes take 64 array cycles against 32 for their weight set when its request is taken before the swap (see Late weight requests in FP16). ``measure_fp16_56x56_f4`` has 14-tile batches (56-pixel rows), so its passes are 56 busy cycles long. Its sets are full at most 32 cycles after the swap, yet the array idles for one cycle after every pass (2,687 cycles, 98.25% busy in ``make perf``), after the next set is already full.
    * - Post-processing write lanes
@@ -52,11 +52,11 @@ Weaknesses
    * - KEEP sizes both IN regions
      - with KEEP both IN0 and IN1 must hold IB planes, also in a layer of one band and one strip, which never loads IN1. The 7x7, 2,048-to-512-channel F(2x2) layer (BAND_ROWS 4, IB 256, 10 band input rows) needs 2 x 256 x 10 x IN_RP words, so 102,400 words with an IN row pitch of 20 and the descriptor is invalid with KEEP. With the IN row pitch at its 5 words per row it needs 25,600 words and fits.
    * - Kept input at band boundaries
-     - with a kept input, the load of the next band's input is queued only after the tiler has queued every task of the current band, and the tiler runs about six tasks ahead of compute. A band input that takes longer to load than those tasks take to compute leaves the array idle at each band boundary. Layers of one band (such as 7x7 and 14x14 deep layers with BAND_ROWS covering the image) are not affected. No measured case covers this.
+     - with a kept input, the load of the next band's input is queued only after the tiler has queued every task of the current band, and the tiler runs about six tasks ahead of compute. A band input that takes longer to load than those tasks take to compute leaves the array idle at each band boundary. In ``fp16_f4_late_wset_keep`` (see Late weight requests in FP16) the first weight set of the second band is requested 1,398 cycles after the swap before it and is full 1,458 cycles after it, the longest wait of that case. Layers of one band (such as 7x7 and 14x14 deep layers with BAND_ROWS covering the image) are not affected.
    * - First F(4x4) tile of a pass
      - it reads 36 scratchpad words, which fit the four cycles of an FP16 step only at a row pitch of 4 modulo 16 with every request granted. Other pitches, or grants lost to the DMA, stall the array. FP16 stride-2 direct windows put 16 words on 8 banks and need two of the step's four cycles.
    * - Late weight requests in FP16
-     - an FP16 F(4x4) set is full 32 cycles after the swap when its request was taken before the swap, and 60 cycles after a request that arrives at or after the swap. A full set then takes 21 more cycles to reach the array as a swap, so a set that is full later than 43 cycles after the swap before it stalls a 64-cycle pass, and by that count a request taken at the swap costs 17 idle cycles. The interface specification therefore states that a 16-tile pass is long enough to load the next weight set only when its weights are in the weight buffer at least 17 cycles before the swap, which by the count above means a request taken at least 17 cycles before the swap. The top-level testbench's weight-set monitor measured this in two cases of ``make test``, each an FP16 F(4x4) layer of 64x16x32 to 16 channels with 16-tile passes, the streaming order with chunks of one input block, and reads of 200-cycle latency with ready low on 20% of cycles. In ``fp16_f4_late_wset`` the first set of each later chunk was requested 120 to 441 cycles after the swap before it, because its weights and input rows were still loading. The longest time from a swap to the next full set was 501 cycles, and the array was idle in 8,399 of 14,543 cycles (42.25% busy), in 7,748 of them before the next set was full and in 21 after each late set was full. ``fp16_f4_late_wset_keep`` places its IN regions for a kept input, but the model does not set KEEP yet, so on the current RTL it runs the chunk path and gives the same figures. On the RTL before the KEEP bit, which kept the input whenever its regions fit, it loaded only weights per chunk, and the first request of every other chunk came between 103 cycles before and 4 cycles after the swap before it. Where it came within 17 cycles of the swap, the set was full 43 to 64 cycles after the swap, and the array then idled 0 to 19 cycles (15 after a request one cycle before the swap). Both outputs are bit-exact against the model. On ``measure_fp16_56x56_f4`` (``make perf``) every request was taken before its swap and no set took longer than 32 cycles.
+     - an FP16 F(4x4) set is full 32 cycles after the swap when its request was taken before the swap, and 60 cycles after a request that arrives at or after the swap. A full set then takes 21 more cycles to reach the array as a swap, so a set that is full later than 43 cycles after the swap before it stalls a 64-cycle pass, and by that count a request taken at the swap costs 17 idle cycles. The interface specification therefore states that a 16-tile pass is long enough to load the next weight set only when its weights are in the weight buffer at least 17 cycles before the swap, which by the count above means a request taken at least 17 cycles before the swap. The top-level testbench's weight-set monitor measures this in two cases of ``make test``, each an FP16 F(4x4) layer of 64x16x32 to 16 channels in two bands, with 16-tile passes, the streaming order with chunks of one input block, and reads of 200-cycle latency with ready low on 20% of cycles. In ``fp16_f4_late_wset`` (KEEP clear) each chunk loads its input rows with its weights, and the first set of each later chunk is requested 122 to 438 cycles after the swap before it. The longest time from a swap to the next full set is 498 cycles, and the array is idle in 8,412 of 14,556 cycles (42.21% busy), 7,823 of them before the next set is full and 589 after. ``fp16_f4_late_wset_keep`` sets KEEP, so a chunk loads only its weights. Its requests come from 149 cycles before to 181 cycles after the swap before them, 9 of them within 17 cycles of the swap, except at the band boundary (see Kept input at band boundaries). The array is idle in 4,208 of 10,352 cycles (59.35% busy), 3,686 of them before the next set is full and 522 after. These figures are from seed 1 of both cases, with ``+wset_trace`` for the request times. Both outputs are bit-exact against the model. On ``measure_fp16_56x56_f4`` (``make perf``) every request was taken before its swap and no set took longer than 32 cycles.
    * - Format change spacing at the top level
      - the accumulator needs an INT8 step to arrive at least 7 cycles after the last FP16 step. The accumulator's bench checks that spacing (``acc_fp_mixed_tight``). At the top level the closest format changes are those of the ``*_tight`` cases, with 17 to 22 idle array cycles between the layers, because the sequencer's flush empties the array first. No top-level case reaches the 7-cycle spacing itself.
    * - Post-processing values at layer boundaries
