@@ -1608,7 +1608,7 @@ the table names it.
    * - A region of a layer that overlaps a resident tensor while the tensor is in use
      - not allowed (see Resident tensors). The tensor's contents are then undefined
    * - A layer's source tensor and its own destination tensor share scratchpad words
-     - the checks do not refuse it. The order of the layer's loads and stores of those words is free, so the data read there is undefined
+     - the checks do not refuse it (see Descriptor checks). The order of the layer's loads and stores of those words is free, so the data read there is undefined
    * - A layer's output in memory overlaps bytes that the same layer reads and uses (input, residual, weights or parameters)
      - the order of the layer's loads and stores of those bytes is free, so the data read there is undefined
    * - Two layers access the same memory bytes and at least one of them writes
