@@ -56,7 +56,7 @@ Weaknesses
    * - First F(4x4) tile of a pass
      - it reads 36 scratchpad words, which fit the four cycles of an FP16 step only at a row pitch of 4 modulo 16 with every request granted. Other pitches, or grants lost to the DMA, stall the array. FP16 stride-2 direct windows put 16 words on 8 banks and need two of the step's four cycles.
    * - Late weight requests in FP16
-     - an FP16 F(4x4) set is full 32 cycles after the swap when its request was taken before the swap, and 60 cycles after a request that arrives at or after the swap. A full set then takes 21 more cycles to reach the array as a swap, so a set that is full later than 43 cycles after the swap before it stalls a 64-cycle pass, and by that count a request taken at the swap costs 17 idle cycles. The interface specification therefore states that a 16-tile pass is long enough to load the next weight set only when its weights are in the weight buffer at least 17 cycles before the swap, which by the count above means a request taken at least 17 cycles before the swap. The top-level testbench's weight-set monitor measures this in two cases of ``make test``, each an FP16 F(4x4) layer of 64x16x32 to 16 channels in two bands, with 16-tile passes, the streaming order with chunks of one input block, and reads of 200-cycle latency with ready low on 20% of cycles. In ``fp16_f4_late_wset`` (KEEP clear) each chunk loads its input rows with its weights, and the first set of each later chunk is requested 122 to 438 cycles after the swap before it. The longest time from a swap to the next full set is 498 cycles, and the array is idle in 8,412 of 14,556 cycles (42.21% busy), 7,823 of them before the next set is full and 589 after. ``fp16_f4_late_wset_keep`` sets KEEP, so a chunk loads only its weights. Its requests come from 149 cycles before to 181 cycles after the swap before them, 9 of them within 17 cycles of the swap, except at the band boundary (see Kept input at band boundaries). The array is idle in 4,208 of 10,352 cycles (59.35% busy), 3,686 of them before the next set is full and 522 after. These figures are from seed 1 of both cases, with ``+wset_trace`` for the request times. Both outputs are bit-exact against the model. On ``measure_fp16_56x56_f4`` (``make perf``) every request was taken before its swap and no set took longer than 32 cycles.
+     - an FP16 F(4x4) set is full 32 cycles after the swap when its request was taken before the swap, and 60 cycles after a request that arrives at or after the swap. A full set then takes 21 more cycles to reach the array as a swap, so a set that is full later than 43 cycles after the swap before it stalls a 64-cycle pass, and by that count a request taken at the swap costs 17 idle cycles. The interface specification therefore states that a 16-tile pass is long enough to load the next weight set only when its weights are in the weight buffer at least 17 cycles before the swap, which by the count above means a request taken at least 17 cycles before the swap. The top-level testbench's weight-set monitor measures this in two cases of ``make test``, each an FP16 F(4x4) layer of 64x16x32 to 16 channels in two bands, with 16-tile passes, the streaming order with chunks of one input block, and reads of 200-cycle latency with ready low on 20% of cycles. In ``fp16_f4_late_wset`` (KEEP clear) each chunk loads its input rows with its weights, and the first set of each later chunk is requested 122 to 438 cycles after the swap before it. The longest time from a swap to the next full set is 498 cycles, and the array is idle in 8,412 of 14,556 cycles (42.21% busy), 7,823 of them before the next set is full and 589 after. ``fp16_f4_late_wset_keep`` sets KEEP, so a chunk loads only its weights. Apart from the band boundary (see Kept input at band boundaries), its requests come from 149 cycles before to 181 cycles after the swap before them, 9 of them within 17 cycles of it. The array is idle in 4,208 of 10,352 cycles (59.35% busy), 3,686 of them before the next set is full and 522 after. These figures are from seed 1 of both cases, with ``+wset_trace`` for the request times. Both outputs are bit-exact against the model. On ``measure_fp16_56x56_f4`` (``make perf``) every request was taken before its swap and no set took longer than 32 cycles.
    * - Format change spacing at the top level
      - the accumulator needs an INT8 step to arrive at least 7 cycles after the last FP16 step. The accumulator's bench checks that spacing (``acc_fp_mixed_tight``). At the top level the closest format changes are those of the ``*_tight`` cases, with 17 to 22 idle array cycles between the layers, because the sequencer's flush empties the array first. No top-level case reaches the 7-cycle spacing itself.
    * - Post-processing values at layer boundaries
