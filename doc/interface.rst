@@ -940,11 +940,13 @@ segments of up to 32 tile columns across both rows of a pair, and the tiles
 come in the order (y, c), (y+1, c), (y, c+1), (y+1, c+1) and so on, so each
 pooling window is complete in two consecutive tiles.
 
-A stride-2 F(2x2) pass shorter than the fill of the next weight set (16
-cycles in INT8) leaves the array waiting for that set, so the array then
-runs at the pace of the weight sets. Every layer with an output of 9x9 or
-smaller has only such passes, and gains little over direct stride 2. For
-those layers you can choose either mode.
+The next weight set is filled after the swap that starts a pass, and in
+INT8 it reaches the array about 25 cycles after that swap (a 16-step pass is
+followed by 9 idle cycles). A stride-2 F(2x2) pass of fewer steps leaves the
+array waiting, so the array then runs at the pace of the weight sets. Every
+layer with an output of 12x12 or smaller has batches of at most 16 tiles and
+only such passes. Those with an output of 9x9 or smaller gain little over
+direct stride 2, and for them you can choose either mode.
 
 Loop orders
 ~~~~~~~~~~~

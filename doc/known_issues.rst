@@ -36,7 +36,7 @@ Weaknesses
    * - 1x1 layers with few input channels
      - the 1x1 INT8 layer with 16 input channels keeps the array busy in 41.38% of cycles from first to last tile (8,064 of 19,489 in ``measure_1x1_c16`` of ``make test``, seed 1), below the 50 to 75% that the pass-versus-drain limit of design review finding 10 allows. No requirement sets a figure for it.
    * - Short passes
-     - the sequencer issues a swap step only after the kernel transform reports a full shadow set, and the set refills only after the swap reaches the array, so passes shorter than about 20 steps leave bubbles. F(2x2) and direct batches of 56 to 64 tiles are unaffected; 16-tile FP16 F(4x4) passes take 64 array cycles against 32 for their weight set when its request is taken before the swap (see Late weight requests in FP16). ``measure_fp16_56x56_f4`` has 14-tile batches (56-pixel rows), so its passes are 56 busy cycles long. Its sets are full at most 32 cycles after the swap, yet the array idles for one cycle after every pass (2,687 cycles, 98.25% busy in ``make perf``), after the next set is already full.
+     - the sequencer issues a swap step only after the kernel transform reports a full shadow set, and the set refills only after the swap reaches the array, so passes shorter than about 25 steps leave bubbles (a 16-step INT8 pass is followed by 9 idle cycles). F(2x2) and direct batches of 56 to 64 tiles are unaffected; 16-tile FP16 F(4x4) passes take 64 array cycles against 32 for their weight set when its request is taken before the swap (see Late weight requests in FP16). ``measure_fp16_56x56_f4`` has 14-tile batches (56-pixel rows), so its passes are 56 busy cycles long. Its sets are full at most 32 cycles after the swap, yet the array idles for one cycle after every pass (2,687 cycles, 98.25% busy in ``make perf``), after the next set is already full.
    * - Post-processing write lanes
      - the post-processing uses two of its four scratchpad write lanes in INT8, so grant stalls are absorbed less well than they could be.
    * - DMA short rows
