@@ -368,6 +368,16 @@ class Case:
             if x.shape[0] < desc.ib * 8 or x.shape[1:] != (in_h, in_w):
                 raise CaseError("the scratchpad source does not match the earlier layer's output")
             desc.src_spad = 1
+        elif item["src"] == "out":
+            # An earlier layer's output in memory, so only FENCE or an event wait orders the read after its stores
+            source = self.layers[self.source][1] if number else None
+            if source is None or source.dst_spad or source.fmt != desc.fmt:
+                raise CaseError("a source in memory needs an earlier layer of the same format that writes memory")
+            x = previous_out
+            if x.shape[0] < desc.ib * 8 or x.shape[1:] != (in_h, in_w):
+                raise CaseError("the source in memory does not match the earlier layer's output")
+            desc.in_addr = source.out_addr
+            desc.in_row_pitch, desc.in_plane_pitch = source.out_row_pitch, source.out_plane_pitch
         else:
             if desc.fmt == spec.FMT_FP16:
                 x = self.fp16_input(desc, item)
@@ -1488,6 +1498,9 @@ class Generator:
         self.program(driver)
         self.queue(driver, queued)
         driver.idle(int(self.data.get("abort_after", 3000)))
+        if "abort_on" in self.data:
+            direction, count = self.data["abort_on"]
+            driver.emit(f"wait_outstanding {direction} {int(count)} {self.case.budget(descs[:queued])}")
         driver.comment("abort in mid-layer")
         driver.write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ABORT)
         if self.data.get("abort_wait_status"):
