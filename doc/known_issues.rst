@@ -324,7 +324,7 @@ Verification limits
    * - Layer-shaped proofs are bounded
      - the scoreboard module's ownership and progress properties are proved unbounded by k-induction under free inputs (``seq_sb``). The older layer-shaped proofs, which start from three fixed INT8 layers and run 20 to 24 cycles, are kept and stay bounded.
    * - Stride-2 F(2x2) at the top level
-     - no top-level case gives stride-2 F(2x2) a DECERR, an error on an input load or an output write, or a fence or event wait, and none in ``make test`` has more than 72 channels (``stride2_resident_c67_72``), so the accumulator bound of 8,192 channels is reached only in the accumulator's own bench and the model. The model check recomputes expected bytes in plain loops only for memory-to-memory layers of at most 60,000 multiply-accumulates, so it recomputes every layer of ``stride2_out_sizes_c16`` but no layer of ``stride2_resident_c67_72``, ``stride2_stream_c52``, ``stride2_stream_keep_strips_c49``, ``stride2_strips_leaky_res_c24``, ``stride2_chain3_spad``, ``fp16_stride2_deep_subnormal_f2`` or their twins. Their expected bytes rest on the model, and in INT8 also on its stride-2 Winograd matching its direct stride 2. A plain-loop recomputation of each of them, the chain through its scratchpad tensors included, was run once outside the suite and matched. The aborted layer's own partial writes are not checked, as in the other abort cases. The two stride-2 proofs (``s2w_start``, ``s2w_mid``) start from one fixed stride-2 layer at depth 20, and the free descriptors of every proof stay stride 1. The accumulator bench lets one step stand for up to 512 equal input blocks to reach the 8,192-channel bound, and the post-processing bench times its full rate from each job's 16th beat. The FP16 stride-2 model and its plain-loop check were written from the same rules; the independent checks of FP16 are onnxruntime's float16 Conv, within the accuracy bound, and the float64 accuracy runs.
+     - no stride-2 F(2x2) case in ``make test`` has more than 72 channels (``stride2_resident_c67_72``), so the accumulator bound of 8,192 channels is reached only in the accumulator's own bench and the model. The model check recomputes expected bytes in plain loops only for memory-to-memory layers of at most 60,000 multiply-accumulates, so it recomputes every layer of ``stride2_out_sizes_c16`` but no layer of ``stride2_resident_c67_72``, ``stride2_stream_c52``, ``stride2_stream_keep_strips_c49``, ``stride2_strips_leaky_res_c24``, ``stride2_chain3_spad``, ``fp16_stride2_deep_subnormal_f2`` or their twins. Their expected bytes rest on the model, and in INT8 also on its stride-2 Winograd matching its direct stride 2. A plain-loop recomputation of each of them, the chain through its scratchpad tensors included, was run once outside the suite and matched. The error cases of stride-2 F(2x2) check the recorded error, the halt, the interrupt and the output of the rerun, but the testbench does not tell bursts apart by descriptor, so it cannot show that the failing and younger layers issue no burst after the error. Whether an error meets the older layer's stores is a matter of timing and is not checked: on a copy of ``stride2_err_input_decerr_f2`` that polls ERR_CODE (seed 1), the error showed while CONS_IDX still read 0. Copies of ``stride2_fence_events_f2`` without FENCE on its second layer, or without the event wait of its fourth, failed their check (seed 1). Its third layer's FENCE cannot fail the case, because software sets that layer's event only after the second layer has completed. The aborted layer's own partial writes are not checked, as in the other abort cases. Only one stride-2 reset case runs in mid-traffic (``stride2_reset_stream_f2``, reads in flight), and none with writes in flight. The two stride-2 proofs (``s2w_start``, ``s2w_mid``) start from one fixed stride-2 layer at depth 20, and the free descriptors of every proof stay stride 1. The accumulator bench lets one step stand for up to 512 equal input blocks to reach the 8,192-channel bound, and the post-processing bench times its full rate from each job's 16th beat. The FP16 stride-2 model and its plain-loop check were written from the same rules; the independent checks of FP16 are onnxruntime's float16 Conv, within the accuracy bound, and the float64 accuracy runs.
    * - Waived mutants
      - M21 (reset value of the post-processing's context claim) survives every test and is waived as equivalent: the invariant that makes it so is proved by k-induction, but the outputs of the design and the mutant are compared only to depth 12 (``make mutant-proofs``). M35 changes a first value that every branch of the following case overwrites; a proof shows that both versions of the function return the same result for every input. The twelve rows drawn over the FP16 lines fell in the accumulator, the input transform and the FP library only.
    * - Mutant killed by an assertion
