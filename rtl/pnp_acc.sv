@@ -49,7 +49,7 @@ module pnp_acc
   acc_row_t write_data;
   logic [META_W-1:0] write_meta;
 
-  // Completed buffers and the job queue
+  // Buffer and job state
   logic [BUFFERS-1:0] full_r;
   job_t jobq_r[JOBQ_DEPTH];
   logic [JOBQ_AW-1:0] jobq_wr_r;
@@ -64,7 +64,8 @@ module pnp_acc
   logic [6:0] start_tiles;
   mode_e start_mode;
 
-  // Drain reader; F(4x4) reads rows t, t + 16 and t + 32 of each tile t
+  // Drain reader
+  // F(4x4) reads rows t, t + 16 and t + 32 of each tile t.
   logic drain_active_r;
   logic drain_buf_r;
   logic [TILE_AW-1:0] drain_tile_r;
@@ -86,7 +87,7 @@ module pnp_acc
   logic drained_valid_r;
   logic drained_buf_r;
 
-  // Row queue between the RAM and the output transforms
+  // Row queue
   drow_t [ROWQ_DEPTH-1:0] rowq_r;
   logic [ROWQ_AW:0] rowq_count_r;
   logic [ROWQ_AW:0] rowq_fill;
@@ -120,7 +121,7 @@ module pnp_acc
   logic [JOBQ_AW-1:0] drain_slot;
   logic intx_busy;
 
-  // Read, add and write back the rows of each step
+  // Update rows of each step
   pnp_acc_update #(
       .BUFFERS(BUFFERS)
   ) u_update (
@@ -144,7 +145,7 @@ module pnp_acc
       .o_busy(update_busy)
   );
 
-  // Share each buffer's read port between steps and the drain
+  // Share the read ports
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
       ram_re[b] = 1'b0;
@@ -158,7 +159,7 @@ module pnp_acc
     end
   end
 
-  // Accumulator buffers, one RAM per position group
+  // One RAM per position group
   for (genvar b = 0; b < BUFFERS; b++) begin : g_buffer
     for (genvar g = 0; g < GROUPS; g++) begin : g_group
       pnp_ram_2p #(
@@ -232,7 +233,7 @@ module pnp_acc
     end
   end
 
-  // Mark a buffer complete once its last step is written
+  // Mark buffers complete
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       full_r <= '0;
@@ -249,7 +250,7 @@ module pnp_acc
     end
   end
 
-  // Read one row a cycle while the row queue has room for it
+  // Read rows into the queue
   assign rowq_claimed = (ROWQ_AW + 2)'(rowq_count_r) + (ROWQ_AW + 2)'(d1_valid_r);
   assign drain_rd = drain_active_r & (rowq_claimed < (ROWQ_AW + 2)'(ROWQ_DEPTH));
   assign drain_tile_done = (drain_form_r != FORM_FP_F4) || (drain_round_r == 2'd2);
@@ -327,7 +328,7 @@ module pnp_acc
   assign o_drained_valid = drained_valid_r;
   assign o_drained_buf   = drained_buf_r;
 
-  // Capture the row as it leaves the RAM
+  // Capture read rows
   always_comb begin
     rowq_in.data = ram_rdata[d1_buf_r];
     {rowq_in.ox, rowq_in.oy} = meta_rdata[d1_buf_r];
@@ -337,9 +338,9 @@ module pnp_acc
     rowq_in.slot = d1_slot_r;
   end
 
-  // Keep the head in entry 0 and shift on a pop
-  // A shifting queue leaves no read multiplexer in front of the output
-  // transform adders, which are the long path of the drain.
+  // Shift the queue on a pop
+  // A shifting queue keeps a read multiplexer off the output transform adders, which
+  // are the drain's long path.
   assign rowq_push = d1_valid_r;
   assign rowq_head = rowq_r[0];
   assign rowq_fill = rowq_count_r - (ROWQ_AW + 1)'(rowq_pop);
@@ -352,8 +353,8 @@ module pnp_acc
     end
   end
 
-  // A pop moves the queue by one row, or by the three rows of an F(4x4) tile.
-  // Source indices wrap only to stay in range; those entries never shift.
+  // Shift by one row, or three for F(4x4)
+  // Source indices wrap only to stay in range, and those entries never shift.
   for (genvar e = 0; e < ROWQ_DEPTH; e++) begin : g_rowq
     always_ff @(posedge i_clk) begin
       if (rowq_load[e]) begin
@@ -374,7 +375,8 @@ module pnp_acc
     end
   end
 
-  // Route the head row by format; one transform drains before the other starts
+  // Route the head row by format
+  // One transform drains before the other starts.
   assign head_int = (rowq_count_r != '0) && (rowq_head.form inside {FORM_LINE, FORM_QUAD, FORM_S2});
   assign head_fp = (rowq_count_r != '0) && !head_int;
   assign fpx_valid = head_fp & ~intx_busy &
@@ -413,9 +415,9 @@ module pnp_acc
       .o_busy (intx_busy)
   );
 
-  // Select the drain source by a register of its own, because the output
-  // valids fan out too late to steer every bit. A transform takes rows only
-  // while the other is empty, so the last one offered rows owns the output.
+  // Steer the drain source from its own register, because the output valids fan out
+  // too late to steer every bit. A transform takes rows only while the other is empty,
+  // so the last one offered rows owns the output.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drain_fp_r <= 1'b0;
@@ -428,7 +430,8 @@ module pnp_acc
     end
   end
 
-  // Drain beats; an FP16 beat carries one pixel in data[0]
+  // Drain beats
+  // An FP16 beat carries one pixel in data[0].
   assign o_drain_valid = intx_out_valid | fpx_out_valid;
   assign drain_slot = drain_fp_r ? fpx_beat.slot : intx_slot;
 
@@ -453,8 +456,8 @@ module pnp_acc
     end
   end
 
-  // Queued jobs of unfinished accumulations and completed buffers without a
-  // job do not count as busy, so an abort can reach idle and clear them.
+  // Leave queued jobs of unfinished accumulations, and completed buffers without a job,
+  // out of busy, so that an abort can reach idle and clear them.
   assign o_idle = ~update_busy & ~job_start & ~drain_active_r & ~d1_valid_r &
       (rowq_count_r == '0) & ~intx_busy & ~fpx_busy;
 
@@ -464,7 +467,7 @@ module pnp_acc
   logic [BUFFERS-1:0][ACC_ROWS-1:0] written_r;
   logic step_row_written;
 
-  // Track buffer order and written rows for the assertions
+  // Track order and written rows
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       last_job_known_r <= 1'b0;
@@ -486,7 +489,7 @@ module pnp_acc
     end
   end
 
-  // Only rows written since the buffer's last drain are added to or drained
+  // Check reads of written rows
   always_comb begin
     step_row_written = 1'b1;
     for (int b = 0; b < BUFFERS; b++) begin
@@ -510,14 +513,14 @@ module pnp_acc
   a_drain_written :
   assert property (p_drain_written);
 
-  // The old row of an FP32 update holds until its last quarter
+  // Check no read during a hold
   property p_old_row_held;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear) (update_hold & ram_re) == '0;
   endproperty
   a_old_row_held :
   assert property (p_old_row_held);
 
-  // Steps never reach a buffer that waits for its drain
+  // Check steps avoid full buffers
   property p_step_into_free_buffer;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
     (step_read & full_r) == '0 &&
@@ -532,7 +535,7 @@ module pnp_acc
   a_one_reader :
   assert property (p_one_reader);
 
-  // Accumulations and their jobs alternate between the buffers
+  // Check buffers alternate
   property p_job_order;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
     job_push && last_job_known_r |-> i_job.buffer != last_job_buf_r;
@@ -540,8 +543,7 @@ module pnp_acc
   a_job_order :
   assert property (p_job_order);
 
-  // F(4x4) is FP16 and stride 1 only, with at most one round of tiles.
-  // Stride-2 F(2x2) takes whole batches of 64 tiles like F(2x2).
+  // Check job tile counts
   property p_job_tiles;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
     job_push |-> i_job.tiles != '0 && i_job.tiles <= 7'(ACC_ROWS) &&
@@ -551,7 +553,7 @@ module pnp_acc
   a_job_tiles :
   assert property (p_job_tiles);
 
-  // Drain handshake holds its beat while stalled
+  // Check the drain handshake
   property p_drain_hold;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
     o_drain_valid && !i_drain_ready |=> o_drain_valid && $stable(

@@ -52,7 +52,7 @@ module pnp_acc_fpx
 
   assign head = i_rows[0];
 
-  // Output pixel of this beat: F(4x4) walks the 2x2 windows of the tile
+  // Find the beat's output pixel
   always_comb begin
     out_x = '0;
     out_y = '0;
@@ -76,9 +76,9 @@ module pnp_acc_fpx
     endcase
   end
 
-  // Walk the 3x3 stride-2 tile row by row
-  // The place is kept in registers, so that no division of the beat count
-  // sits in front of the term selection.
+  // Walk the stride-2 tile row by row
+  // Keep the place in registers, so that no division of the beat count sits in front of
+  // the term selection.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_x_r <= '0;
@@ -99,7 +99,7 @@ module pnp_acc_fpx
     end
   end
 
-  // Coefficients of the 5x5 term slots
+  // Term slot coefficients
   assign row_off = coef_offset(head.form, out_y);
   assign col_off = coef_offset(head.form, out_x);
 
@@ -117,7 +117,7 @@ module pnp_acc_fpx
     end
   end
 
-  // Pick each slot's accumulator entry; slot (u, v) reads M[u + row_off][v + col_off]
+  // Pick each slot's entry
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       for (int u = 0; u < SLOTS_1D; u++) begin
@@ -144,7 +144,7 @@ module pnp_acc_fpx
     end
   end
 
-  // Pipeline control: a stage takes a beat when the next one has room
+  // Stage enables
   assign load  = i_valid & ready[0];
   assign o_pop = load & (beat_r == beat_last);
 
@@ -181,7 +181,7 @@ module pnp_acc_fpx
     end
   end
 
-  // Carry the pixel's place beside the sums
+  // Carry the pixel place
   always_ff @(posedge i_clk) begin
     if (enable[0]) begin
       x_r[0] <= head.ox + OX_W'((head.form == FORM_FP_LINE) ? beat_r : BEAT_W'(out_x));
@@ -201,8 +201,8 @@ module pnp_acc_fpx
     end
   end
 
-  // Register the picked terms, so that the row selection and the fused sum's
-  // exponent search fall in different cycles
+  // Register the picked terms, so that the row selection and the fused sum's exponent
+  // search fall in different cycles
   always_ff @(posedge i_clk) begin
     if (enable[0]) begin
       term_r <= term;
@@ -239,7 +239,7 @@ module pnp_acc_fpx
   assign o_busy = valid_r != '0;
 
 `ifndef SYNTHESIS
-  // Only FP16 rows reach this transform, a tile's rows together
+  // Check FP16 forms only
   property p_fp_head;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_valid |-> head.form inside {FORM_FP_LINE, FORM_FP_F2, FORM_FP_F4, FORM_FP_S2};
@@ -247,7 +247,7 @@ module pnp_acc_fpx
   a_fp_head :
   assert property (p_fp_head);
 
-  // The stride-2 place follows the beat count
+  // Check the stride-2 place
   property p_s2_place;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
     head.form == FORM_FP_S2 |-> 4'(s2_y_r) * 4'd3 + 4'(s2_x_r) == beat_r && s2_x_r != 2'd3;
@@ -263,7 +263,7 @@ module pnp_acc_fpx
   a_tile_rows :
   assert property (p_tile_rows);
 
-  // A tile's beats are not interleaved with another tile's
+  // Check tiles never interleave
   property p_form_stable;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear) load && !o_pop |=> beat_r != '0;
   endproperty

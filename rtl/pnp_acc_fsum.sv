@@ -1,4 +1,4 @@
-// Fused FP32 sum of the output transform
+// Output transform FP32 sum
 
 module pnp_acc_fsum
   import pnp_fp_pkg::*;
@@ -13,7 +13,7 @@ module pnp_acc_fsum
     output logic [     31:0]              o_sum
 );
 
-  // Window of P = 24 significand bits and G = 3 guard bits, sticky below
+  // Sum window with guard bits
   localparam int unsigned P = 24;
   localparam int unsigned G = 3;
   localparam int unsigned QE_W = 9;
@@ -56,7 +56,7 @@ module pnp_acc_fsum
   logic [31:0] rounded;
   logic [31:0] s4_sum_r;
 
-  // Decode the terms with their coefficients
+  // Decode the terms
   always_comb begin
     flags = '{nan: 1'b0, pos_inf: 1'b0, neg_inf: 1'b0, finite: 1'b0, neg_zero: 1'b1};
     for (int t = 0; t < TERMS; t++) begin
@@ -77,7 +77,7 @@ module pnp_acc_fsum
     end
   end
 
-  // Anchor on the largest exponent of a nonzero term
+  // Find the largest exponent
   always_comb begin
     logic [TERMS-1:0][QE_W-1:0] level;
     for (int t = 0; t < TERMS; t++) begin
@@ -101,7 +101,7 @@ module pnp_acc_fsum
     end
   end
 
-  // Align each term into the window with its sticky bit, then apply its sign
+  // Align and sign each term
   always_comb begin
     for (int t = 0; t < TERMS; t++) begin
       logic [QE_W-1:0] distance;
@@ -145,7 +145,8 @@ module pnp_acc_fsum
     end
   end
 
-  // Round once; the window LSB sits G + 1 bits below the anchor's significand LSB
+  // Round once
+  // The window LSB sits G + 1 bits below the anchor's significand LSB.
   assign magnitude = s3_total_r[SUM_W-1] ? (SUM_W - 1)'(-s3_total_r) : (SUM_W - 1)'(s3_total_r);
   assign lsb_exp   = EXP_W'(s3_qmax_r) - EXP_W'(150 + G + 1);
 

@@ -61,14 +61,12 @@ module pnp_acc_intx
   logic x2_ready;
   acc_t [DRAIN_PX-1:0][LANES-1:0] x2_data;
 
-  // Stage one: pick a row beat, or the column pass of A^T M A
-  // A stride-2 tile gives one output row a beat, so its column pass takes row
-  // s2_row_r of A'^T. The one-hot row register steers the operands, to keep
-  // the row choice out of the adders' path. It rests at row 0, whose sums
-  // M0+M1+M2 are also the first row of the F(2x2) column pass.
-  // The stride-2 sums T0..T3 are placed as T0, T1, T2, 0 and T1, T2, T3, so
-  // the F(2x2) row pass of stage two, the longest path of the unit, gives the
-  // three pixels unchanged.
+  // Stage one, column pass
+  // A stride-2 tile gives one output row a beat, so its column pass takes row s2_row_r of
+  // A'^T. The one-hot row register keeps the row choice out of the adders' path. It rests
+  // at row 0, whose sums M0+M1+M2 also start the F(2x2) column pass.
+  // The stride-2 sums T0..T3 are placed as T0, T1, T2, 0 and T1, T2, T3, so that the F(2x2)
+  // row pass of stage two, the unit's longest path, gives the three pixels unchanged.
   assign head_quad = i_head.form == FORM_QUAD;
   assign head_s2 = i_head.form == FORM_S2;
   assign x2_ready = ~x2_valid_r | i_ready;
@@ -77,7 +75,7 @@ module pnp_acc_intx
   assign o_pop = x1_load & (head_quad | (head_s2 ? s2_row_r[S2_ROWS-1] :
       (beat_r == BEAT_AW'(BEATS_PER_ROW - 1))));
 
-  // Form the column pass of rows M0+M1+M2, M1-M2 and M1+M2+M3
+  // Form the column pass
   always_comb begin
     for (int c = 0; c < 4; c++) begin
       for (int l = 0; l < LANES; l++) begin
@@ -165,7 +163,7 @@ module pnp_acc_intx
     end
   end
 
-  // Stage two: the row pass of A^T M A, then the exact division by 4
+  // Row pass, divide by 4
   always_comb begin
     logic signed [XF_W-1:0] y;
     for (int r = 0; r < 2; r++) begin
@@ -224,7 +222,7 @@ module pnp_acc_intx
   assign o_busy = x1_valid_r | x2_valid_r;
 
 `ifndef SYNTHESIS
-  // A beat holds while the post-processing stalls
+  // Check beats hold while stalled
   property p_beat_hold;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear) o_valid && !i_ready |=> o_valid && $stable(
         o_data
@@ -235,7 +233,7 @@ module pnp_acc_intx
   a_beat_hold :
   assert property (p_beat_hold);
 
-  // A head row of another form never reaches this transform
+  // Check INT8 forms only
   property p_int_form;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_valid |-> i_head.form inside {FORM_LINE, FORM_QUAD, FORM_S2};
@@ -243,8 +241,7 @@ module pnp_acc_intx
   a_int_form :
   assert property (p_int_form);
 
-  // The stride-2 row register is one-hot, starts each tile at row 0 and
-  // rests there under every other form
+  // Check the stride-2 row register
   property p_s2_row;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
     head_s2 ? s2_row_r == S2_ROWS'(1 << beat_r) : s2_row_r == S2_ROWS'(1);

@@ -3,7 +3,7 @@
 package pnp_acc_pkg;
   import pnp_pkg::*;
 
-  // Job queue between the sequencer and the drain
+  // Drain job queue
   localparam int unsigned JOBQ_DEPTH = 4;
   localparam int unsigned JOBQ_AW = $clog2(JOBQ_DEPTH);
 
@@ -11,10 +11,10 @@ package pnp_acc_pkg;
   localparam int unsigned OX_W = 13;
   localparam int unsigned OY_W = 11;
 
-  // Rows of one F(4x4) position round
+  // Rows per F(4x4) round
   localparam int unsigned ROUND_ROWS = 16;
 
-  // Output transform terms: 5 by 5 slots, coefficients up to 8 on each side
+  // Output transform terms
   localparam int unsigned SLOTS_1D = 5;
   localparam int unsigned TERMS = SLOTS_1D * SLOTS_1D;
   localparam int unsigned SHIFT_W = 3;
@@ -32,7 +32,7 @@ package pnp_acc_pkg;
     FORM_FP_S2   = 3'd6
   } form_e;
 
-  // Drained row waiting for an output transform
+  // Drained row
   typedef struct packed {
     acc_row_t data;
     logic [OX_W-1:0] ox;
@@ -43,7 +43,7 @@ package pnp_acc_pkg;
     logic [JOBQ_AW-1:0] slot;
   } drow_t;
 
-  // One FP32 output pixel by eight channels
+  // FP32 output beat
   typedef struct packed {
     logic [LANES-1:0][31:0] data;
     logic [OX_W-1:0] x;
@@ -53,15 +53,15 @@ package pnp_acc_pkg;
     logic [JOBQ_AW-1:0] slot;
   } fbeat_t;
 
-  // Coefficient of one side of a term: valid, power of two, sign
+  // One side's coefficient
   typedef struct packed {
     logic valid;
     logic [1:0] shift;
     logic sign;
   } coef_t;
 
-  // Row (or column) coefficient of output index a at slot u; slot u reads
-  // Winograd index u + coef_offset(form, a)
+  // Coefficient of output a at slot u
+  // Slot u reads Winograd index u + coef_offset(form, a).
   function automatic coef_t coef_side(input form_e form, input logic [1:0] a, input int u);
     coef_t c;
     c = '{valid: 1'b0, shift: 2'd0, sign: 1'b0};
@@ -98,7 +98,7 @@ package pnp_acc_pkg;
     endcase
   endfunction
 
-  // Row address and the drain coordinates kept beside each row
+  // Row address and metadata
   localparam int unsigned ROW_AW = $clog2(ACC_ROWS);
   localparam int unsigned META_W = OX_W + OY_W;
 

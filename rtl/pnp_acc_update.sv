@@ -30,7 +30,7 @@ module pnp_acc_update
     output logic                               o_busy
 );
 
-  // Step fields kept through the update
+  // Step fields kept
   typedef struct packed {
     logic fp16;
     logic buffer;
@@ -40,7 +40,7 @@ module pnp_acc_update
     logic [OY_W-1:0] oy;
   } upd_t;
 
-  // FP32 updates: a quarter of the row a cycle through shared adders
+  // Quarter rows of FP32 updates
   localparam int unsigned QUARTERS = FP_STEP_CYCLES;
   localparam int unsigned QUARTER_GROUPS = GROUPS / QUARTERS;
   typedef logic [QUARTER_GROUPS-1:0][LANES-1:0][31:0] fp_quarter_t;
@@ -52,8 +52,9 @@ module pnp_acc_update
   logic in_idle_r;
   psums_t in_data_r;
 
-  // Step pipeline: read, capture, add, write (INT8 writes in t3). FP32 quarter q
-  // enters the adders in t1 + q and is written in t4 + q.
+  // Step pipeline
+  // INT8 rows are written in t3. FP32 quarter q enters the adders in t1 + q and is
+  // written in t4 + q.
   logic step_work;
   logic t1_valid_r;
   logic t1_work_r;
@@ -87,10 +88,8 @@ module pnp_acc_update
   logic fp_write;
   logic write_buffer;
 
-  // Register the step and the sums as they leave the array
-  // Nothing but these registers sits behind the ports, because the array's
-  // outputs leave it late in the cycle. The data registers need no reset and
-  // no enable.
+  // Register the array outputs
+  // Keep nothing else behind the ports, because the array's outputs arrive late in the cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_valid_r <= 1'b0;
@@ -113,7 +112,7 @@ module pnp_acc_update
     in_data_r <= i_p_data;
   end
 
-  // Accept steps that update the RAM
+  // Flag steps that update rows
   assign step_work = in_valid_r & ~in_idle_r;
 
   always_ff @(posedge i_clk) begin
@@ -169,7 +168,7 @@ module pnp_acc_update
     end
   end
 
-  // Replace the old row of a writing INT8 step by zero
+  // Zero old rows of writes
   always_comb begin
     t1_old = '0;
     for (int b = 0; b < BUFFERS; b++) begin
@@ -188,11 +187,10 @@ module pnp_acc_update
     end
   end
 
-  // Decode the quarter and the write-or-add choice into one-hot selects
-  // The selects come from registers, so each adder input is a plain AND-OR of
-  // the read data. The read data holds from t1 to t4 because no other read
-  // reaches a buffer while it takes steps, and the next FP16 step reads no
-  // earlier than t4.
+  // Decode one-hot quarter selects
+  // Registered selects make each adder input a plain AND-OR of the read data. The read
+  // data holds from t1 to t4, because no other read reaches the buffer while it takes
+  // steps and the next FP16 step reads no earlier than t4.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       add_work_r <= '0;
@@ -221,9 +219,9 @@ module pnp_acc_update
     end
   end
 
-  // Select the quarter of the old row and of the sums
-  // A writing step adds its sums to -0, the identity of the IEEE addition, so
-  // a -0 sum is kept and every update is rounded once.
+  // Select the quarter to add
+  // A writing step adds its sums to -0, the IEEE additive identity, so a -0 sum is kept
+  // and every update is rounded once.
   always_comb begin
     for (int k = 0; k < QUARTER_GROUPS; k++) begin
       for (int l = 0; l < LANES; l++) begin
@@ -242,7 +240,7 @@ module pnp_acc_update
     end
   end
 
-  // Add in FP32, one rounding per update
+  // Add in FP32
   for (genvar k = 0; k < QUARTER_GROUPS; k++) begin : g_fp_group
     for (genvar l = 0; l < LANES; l++) begin : g_fp_lane
       pnp_fp_add u_add (
@@ -255,9 +253,9 @@ module pnp_acc_update
     end
   end
 
-  // Write INT8 rows in t3 and each FP32 quarter as it leaves the adders
-  // The t4 step register holds an FP16 step through its four writes, because
-  // the next FP16 step reaches t3 no earlier than the last of them.
+  // Write the updated rows
+  // The t4 register holds an FP16 step through its four writes, because the next FP16
+  // step reaches t3 no earlier than the last of them.
   assign int_write = t3_work_r & ~t3_step_r.fp16;
   assign fp_write  = write_work_r != '0;
 
@@ -278,7 +276,7 @@ module pnp_acc_update
     end
   end
 
-  // Write enables per buffer and group
+  // Write enables
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
       o_meta_we[b] = (int_write | write_work_r[0]) & (write_buffer == 1'(b));
@@ -288,7 +286,7 @@ module pnp_acc_update
     end
   end
 
-  // Read the row of a working step
+  // Read the old row
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
       o_read[b] = step_work & (in_step_r.buffer == 1'(b));
@@ -298,7 +296,7 @@ module pnp_acc_update
   assign o_read_row = in_step_r.row;
   assign o_read_add = in_add_r;
 
-  // Hold the old row of an FP32 update until its last quarter
+  // Hold rows for FP32 quarters
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
       o_hold[b] = add_work_r[0] && t1_step_r.buffer == 1'(b) ||
@@ -307,7 +305,7 @@ module pnp_acc_update
     end
   end
 
-  // Mark a buffer complete once its last step is written
+  // Mark buffers complete
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
       o_done[b] = t3_valid_r && t3_step_r.acc_last && !t3_step_r.fp16 &&
@@ -324,7 +322,7 @@ module pnp_acc_update
   logic pipe_int;
   logic pipe_fp;
 
-  // Track the buffer of the last accumulation for the assertions
+  // Track the last accumulation
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       last_acc_known_r <= 1'b0;
@@ -335,7 +333,7 @@ module pnp_acc_update
     end
   end
 
-  // No step reads a row whose update is still in flight
+  // Check row hazards
   property p_row_hazard;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
     step_work |->
@@ -348,8 +346,7 @@ module pnp_acc_update
   a_row_hazard :
   assert property (p_row_hazard);
 
-  // INT8 and FP16 steps never share the update pipeline, which an FP16 step
-  // holds until its last quarter is written
+  // Check formats never mix
   assign pipe_int = (t1_valid_r & ~t1_step_r.fp16) | (t2_valid_r & ~t2_step_r.fp16) |
       (t3_valid_r & ~t3_step_r.fp16);
   assign pipe_fp = (t1_valid_r & t1_step_r.fp16) | (t2_valid_r & t2_step_r.fp16) |
@@ -361,7 +358,7 @@ module pnp_acc_update
   a_one_format :
   assert property (p_one_format);
 
-  // The adders see one quarter a cycle
+  // Check one quarter a cycle
   property p_one_quarter;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear) $onehot0(
         add_work_r
@@ -372,13 +369,13 @@ module pnp_acc_update
   a_one_quarter :
   assert property (p_one_quarter);
 
-  // Quarter q leaves the adders in t4 + q
+  // Check the adder latency
   initial begin
     assert (FP_ADD_LAT == 3 && GROUPS % QUARTERS == 0)
     else $error("pnp_acc_update: the FP32 update expects a three-cycle adder and whole quarters");
   end
 
-  // FP16 steps arrive at most one per FP_STEP_CYCLES cycles
+  // Check the FP16 step rate
   property p_fp_step_rate;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_p_valid && i_p_step.fp16 |=> !i_p_valid [* FP_STEP_CYCLES - 1];
@@ -386,7 +383,7 @@ module pnp_acc_update
   a_fp_step_rate :
   assert property (p_fp_step_rate);
 
-  // Accumulations alternate between the buffers
+  // Check buffers alternate
   property p_acc_order;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_p_valid && i_p_step.acc_last && last_acc_known_r |-> i_p_step.buffer != last_acc_buf_r;
