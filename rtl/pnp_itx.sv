@@ -73,7 +73,7 @@ module pnp_itx
       .o_v_data(int_data)
   );
 
-  // FP16 transform, two lanes a cycle
+  // FP16 transform
   pnp_itx_fp u_fp (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -91,7 +91,7 @@ module pnp_itx
 
   assign down_idle = ~int_valid & fp_idle;
 
-  // Select the format of the latest step, so that the step lines hold until the next one
+  // Register the latest format, so that the step lines hold until the next step
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_fp_r <= 1'b0;
@@ -107,7 +107,7 @@ module pnp_itx
   assign o_v_step = out_fp ? fp_step : int_step;
   assign o_v_data = out_fp ? fp_data : int_data;
 
-  // Retire a step one cycle before it reaches the array, in both formats
+  // Retire steps a cycle early
   assign o_retire_valid = (win_valid & ~win_step.fp16) | fp_retire_valid;
   assign o_retire_task_last = fp_retire_valid ? fp_retire_task_last : win_step.task_last;
   assign o_idle = fetch_idle & ~o_v_valid & fp_idle;
@@ -122,7 +122,7 @@ module pnp_itx
   logic [ORDER_AW:0] order_count_r;
   int unsigned fp_gap_r;
 
-  // Record accepted steps to check the output order
+  // Record accepted steps
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       order_wr_r <= '0;
@@ -141,7 +141,7 @@ module pnp_itx
     end
   end
 
-  // Count the cycles since the last FP16 step left
+  // Count the FP16 gap
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       fp_gap_r <= FP_STEP_CYCLES;
@@ -152,7 +152,7 @@ module pnp_itx
     end
   end
 
-  // Check that steps leave in order and unchanged
+  // Check the output order
   property p_output_order;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
     o_v_valid |-> order_count_r != '0 && o_v_step == order_r[order_rd_r];
@@ -166,7 +166,7 @@ module pnp_itx
   a_in_flight_bound :
   assert property (p_in_flight_bound);
 
-  // Leave FP_STEP_CYCLES between FP16 steps
+  // Check FP16 step spacing
   property p_fp16_spacing;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
     o_v_valid && o_v_step.fp16 |-> fp_gap_r >= FP_STEP_CYCLES;
@@ -174,21 +174,21 @@ module pnp_itx
   a_fp16_spacing :
   assert property (p_fp16_spacing);
 
-  // Never output both formats at once
+  // Check one format out
   property p_one_format;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear) !(int_valid && fp_valid);
   endproperty
   a_one_format :
   assert property (p_one_format);
 
-  // Retire each step one cycle before it reaches the array
+  // Check the retire timing
   property p_retire_then_output;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear) o_retire_valid |=> o_v_valid;
   endproperty
   a_retire_then_output :
   assert property (p_retire_then_output);
 
-  // Send an FP16 window to the array a fixed time after it is complete
+  // Check the FP16 latency
   property p_fp16_latency;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
     win_valid && win_step.fp16 |-> ##FP_WIN_LAT o_v_valid && o_v_step.fp16;

@@ -58,7 +58,7 @@ module pnp_itx_fetch
   logic [15:0] head_span;
   logic [15:0] row_span_r;
 
-  // Window slots of the step leaving the row stage
+  // Row stage window slots
   logic row_wino2;
   logic row_wino4;
   logic row_phase;
@@ -89,7 +89,7 @@ module pnp_itx_fetch
   port_mask_t [WIN_BEATS-1:0] row_reuse;
   port_mask_t [WIN_BEATS-1:0] key_need_moved;
 
-  // Request stage, one beat of one word per port at a time
+  // Request stage
   logic req_valid_r;
   step_t req_step_r;
   beat_t req_beat_r;
@@ -136,9 +136,9 @@ module pnp_itx_fetch
   port_mask_t arrive_reuse;
   shift_t arrive_shift;
 
-  // Accept steps into a two-entry buffer. The ready output has a register of
-  // its own, loaded from the buffer's next fill, because the sequencer's
-  // step logic behind it fills its cycle.
+  // Buffer two steps
+  // Load the ready register from the buffer's next fill, because the sequencer's
+  // step logic behind it already fills its cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       step_ready_r <= 1'b1;
@@ -168,7 +168,7 @@ module pnp_itx_fetch
       .o_count(fifo_count)
   );
 
-  // Hold a step of the other format until the pipeline is empty, so formats never overtake
+  // Hold a step of the other format until the pipeline drains, so formats never overtake
   assign pipe_empty = ~row_valid_r & ~req_valid_r & (lat_valid_r == '0) & ~win_valid_r &
       i_down_idle;
   assign format_ok = (head.fp16 == format_r) | pipe_empty;
@@ -184,7 +184,8 @@ module pnp_itx_fetch
     end
   end
 
-  // Compute the first row address. Stride-2 F(2x2) starts at row iy + p and steps two rows.
+  // Find the first row and row step
+  // Stride-2 F(2x2) starts at row iy + p and steps two rows.
   assign head_phase = (head.mode == MODE_WINO2) & head.stride2;
   assign head_base = head.plane_base + spad_addr_t'(head.iy * head.row_pitch) +
       ((head_phase & head.round[1]) ? spad_addr_t'(head.row_pitch) : '0);
@@ -210,9 +211,9 @@ module pnp_itx_fetch
     end
   end
 
-  // Window shape. INT8 words hold two pixels, FP16 words one. A stride-2 F(2x2) phase
-  // tile counts its columns in pairs of pixels, so that its 3-column step is a shift of
-  // three slots in both formats, and an FP16 slot b reads word ix + q + 2b.
+  // Size the window
+  // Phase tiles count columns in pixel pairs, so a 3-column step shifts three slots in
+  // both formats and FP16 slot b reads word ix + q + 2b.
   assign row_wino2 = (row_step_r.mode == MODE_WINO2);
   assign row_wino4 = (row_step_r.mode == MODE_WINO4);
   assign row_phase = row_wino2 & row_step_r.stride2;
@@ -223,7 +224,7 @@ module pnp_itx_fetch
       row_col;
   assign row_beats = (row_wino4 & ~row_step_r.idle) ? beat_t'(WIN_BEATS) : beat_t'(1);
 
-  // Leave out the phase tile's last row when p = 1 and its last column when q = 1
+  // Skip phase-tile forced zeros
   always_comb begin
     for (int j = 0; j < PORTS; j++) begin
       row_forced[j] = row_phase & ((row_step_r.round[1] & (j / 4 == 3)) |
@@ -244,7 +245,7 @@ module pnp_itx_fetch
     end
   end
 
-  // Offsets of the rows in the first beat
+  // First-beat row offsets
   always_comb begin
     row_offset[0] = '0;
     row_offset[1] = spad_addr_t'(row_span_r);
@@ -252,9 +253,7 @@ module pnp_itx_fetch
     row_offset[3] = row_offset[2] + row_offset[1];
   end
 
-  // Map slots to words: F(4x4) rows in pairs {0, 2}, {1, 3}, {4, 5} of 8 slots each,
-  // F(2x2) 4 rows of 4, direct modes one row of 16 (every other word in FP16 stride 2).
-  // Only the first beat's addresses are built here; the request stage steps them on.
+  // Map slots to first-beat words
   always_comb begin
     for (int j = 0; j < PORTS; j++) begin
       for (int b = 0; b < WIN_BEATS; b++) begin
@@ -279,8 +278,8 @@ module pnp_itx_fetch
     end
   end
 
-  // Reuse the words the window shares with the previous step of the pass. FP16 stride-2
-  // windows skip words, and their tiles never overlap.
+  // Reuse words shared with the previous step
+  // FP16 stride-2 direct windows skip words and never overlap, so they fetch every word.
   assign row_col_shift = row_col - key_col_r;
   assign row_continues = key_valid_r & ~row_step_r.idle & ~row_wide &
       (row_step_r.mode == key_mode_r) & (row_step_r.fp16 == key_fp16_r) &
@@ -307,8 +306,8 @@ module pnp_itx_fetch
     end
   end
 
-  // Hold the previous step's key. Drop it at a task end, because the DMA may reload the
-  // region before the next task reads it.
+  // Hold the previous step's key
+  // Drop it at a task end, because the DMA can reload the region before the next task.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       key_valid_r <= 1'b0;
@@ -337,10 +336,9 @@ module pnp_itx_fetch
     end
   end
 
-  // Step each half of the window into the next F(4x4) beat, from rows {0, 2} to {1, 3}
-  // and then to {4, 5}. Stepping instead of keeping every beat's addresses takes 512
-  // registers off the grant's enable, which closes the round trip through the scratchpad
-  // arbiter.
+  // Step the F(4x4) beat addresses
+  // Stepping rows {0, 2} to {1, 3} to {4, 5}, rather than storing every beat's addresses,
+  // takes 512 registers off the grant's enable and closes timing through the arbiter.
   assign req_pitch = spad_addr_t'(req_step_r.row_pitch);
 
   always_comb begin
@@ -348,7 +346,7 @@ module pnp_itx_fetch
     beat_step[2] = {req_pitch << 1, req_pitch + (req_pitch << 1)};
   end
 
-  // Select the words of the current and next beat
+  // Select this and next beat
   always_comb begin
     next_fetch   = req_fetch_r[1];
     next_step    = beat_step[1];
@@ -368,15 +366,15 @@ module pnp_itx_fetch
     end
   end
 
-  // Move every port on to the next beat
+  // Step port addresses
   always_comb begin
     for (int j = 0; j < PORTS; j++) begin
       next_addr[j] = req_addr_r[j] + next_step[j/(PORTS/2)];
     end
   end
 
-  // Issue each beat's missing words and hold each request until it is granted. The last
-  // beat of an FP16 step waits until FP_STEP_CYCLES have passed since the previous one.
+  // Issue missing words until granted
+  // Pace the last beat of an FP16 step to FP_STEP_CYCLES after the previous one.
   assign req_beat_last = (req_beat_r + beat_t'(1) == req_beats_r);
   assign req_granted = req_valid_r & ((req_pend_r & ~i_sp_gnt) == '0);
   assign req_paced = ~req_step_r.fp16 | ~req_beat_last | (pace_r == '0);
@@ -437,7 +435,7 @@ module pnp_itx_fetch
   assign o_sp_valid = req_pend_r;
   assign o_sp_addr  = req_addr_r;
 
-  // Wait out the read latency after each beat's last grant
+  // Track the read latency
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lat_valid_r <= '0;
@@ -448,8 +446,7 @@ module pnp_itx_fetch
     end
   end
 
-  // Load the first latency stage every cycle; only a beat that completes is marked
-  // valid, and leaving the grant out of the enable spares its fanout.
+  // Load the first stage every cycle, which keeps the grant off its enable
   always_ff @(posedge i_clk) begin
     lat_step_r[0]  <= req_step_r;
     lat_beat_r[0]  <= req_beat_r;
@@ -474,7 +471,7 @@ module pnp_itx_fetch
   assign arrive_reuse = lat_reuse_r[SPAD_RD_LAT-1];
   assign arrive_shift = lat_shift_r[SPAD_RD_LAT-1];
 
-  // Keep words that return before their beat's last one
+  // Hold early words
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < PORTS; j++) begin
       if (i_sp_rvalid[j]) begin
@@ -483,7 +480,7 @@ module pnp_itx_fetch
     end
   end
 
-  // Move the beat's previous words left by the column shift
+  // Shift reused words left
   always_comb begin
     shift_stage[0] = arrive_words;
     for (int level = 0; level < SHIFT_W; level++) begin
@@ -513,7 +510,7 @@ module pnp_itx_fetch
     end
   end
 
-  // Register the window, complete with its last beat
+  // Register the window
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       win_valid_r <= 1'b0;
@@ -556,12 +553,12 @@ module pnp_itx_fetch
     return 3'd1;
   endfunction
 
-  // Slot j of a stride-2 F(2x2) phase tile that holds a forced zero
+  // Forced-zero slots of phase tiles
   function automatic logic forced_slot(mode_e mode, logic stride2, logic [1:0] round, int j);
     return mode == MODE_WINO2 && stride2 && ((round[1] && j / 4 == 3) || (round[0] && j % 4 == 3));
   endfunction
 
-  // Check that the ready register follows the buffer
+  // Check ready against the buffer
   property p_step_ready;
     @(posedge i_clk) disable iff (!i_rst_n) o_step_ready == !fifo_full;
   endproperty
@@ -578,8 +575,7 @@ module pnp_itx_fetch
   a_step_held :
   assert property (p_step_held);
 
-  // Take only the modes the window maps, F(4x4) only in FP16 and stride 2 in no Winograd
-  // mode but F(2x2)
+  // Check supported modes
   property p_supported_step;
     @(posedge i_clk) disable iff (!i_rst_n)
     fifo_push && !i_step.idle |-> i_step.mode inside {MODE_DIRECT, MODE_WINO2, MODE_WINO4,
@@ -589,8 +585,7 @@ module pnp_itx_fetch
   a_supported_step :
   assert property (p_supported_step);
 
-  // Start stride-2 F(2x2) tiles on an even column, so that phase q reads the pixels of
-  // parity q from each INT8 word
+  // Check even phase-tile columns
   property p_phase_origin;
     @(posedge i_clk) disable iff (!i_rst_n)
     fifo_push && !i_step.idle && i_step.mode == MODE_WINO2 && i_step.stride2 |-> !i_step.ix[0];
@@ -598,7 +593,7 @@ module pnp_itx_fetch
   a_phase_origin :
   assert property (p_phase_origin);
 
-  // Keep the formats apart in the pipeline
+  // Check formats never mix
   property p_format_apart;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
     fifo_pop && (row_valid_r || req_valid_r || lat_valid_r != '0 || win_valid_r) |->
@@ -614,7 +609,7 @@ module pnp_itx_fetch
   assert property (p_clear_when_idle);
 
   for (genvar j = 0; j < PORTS; j++) begin : g_lane_checks
-    // Hold a request unchanged until it is granted
+    // Check requests hold until granted
     property p_request_held;
       @(posedge i_clk) disable iff (!i_rst_n || i_clear)
       o_sp_valid[j] && !i_sp_gnt[j] |=> o_sp_valid[j] && $stable(
@@ -624,7 +619,7 @@ module pnp_itx_fetch
     a_request_held :
     assert property (p_request_held);
 
-    // Drop a granted request unless the next beat or step takes the lane
+    // Check granted requests retire
     property p_granted_once;
       @(posedge i_clk) disable iff (!i_rst_n || i_clear)
       o_sp_valid[j] && i_sp_gnt[j] && !row_advance && !beat_done |=> !o_sp_valid[j];
@@ -632,8 +627,8 @@ module pnp_itx_fetch
     a_granted_once :
     assert property (p_granted_once);
 
-    // Expect read data once per grant at the fixed latency. The two directions
-    // are checked apart, so a grant from before reset is never looked back at.
+    // Check read data per grant
+    // Check each direction apart, so a grant from before reset is never looked back at.
     property p_read_after_grant;
       @(posedge i_clk) disable iff (!i_rst_n || i_clear) o_sp_valid[j] && i_sp_gnt[j]
           |-> ##SPAD_RD_LAT i_sp_rvalid[j];
@@ -649,7 +644,7 @@ module pnp_itx_fetch
     a_read_only_after_grant :
     assert property (p_read_only_after_grant);
 
-    // Keep reads inside the rows of the step's plane
+    // Check reads stay in plane
     property p_inside_rows;
       @(posedge i_clk) disable iff (!i_rst_n) o_sp_valid[j] |-> !outside_rows(
           req_step_r.plane_base,
@@ -664,7 +659,7 @@ module pnp_itx_fetch
     a_inside_rows :
     assert property (p_inside_rows);
 
-    // Never read the forced zeros of a phase tile
+    // Check forced zeros stay unread
     property p_forced_unread;
       @(posedge i_clk) disable iff (!i_rst_n) o_sp_valid[j] |-> !forced_slot(
           req_step_r.mode, req_step_r.stride2, req_step_r.round, j

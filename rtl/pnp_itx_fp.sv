@@ -24,7 +24,7 @@ module pnp_itx_fp
   typedef logic [WIN_BEATS-1:0][ITX_PORTS-1:0][HALF_W-1:0] lane_pixels_t;
   typedef logic [GROUPS-1:0][31:0] lane_values_t;
 
-  // Lane serializer: a copy of the window, moved down by a pair of lanes each cycle
+  // Lane serializer
   logic [ITX_PORTS-1:0] forced;
   logic ser_busy_r;
   logic [PAIR_W-1:0] ser_pair_r;
@@ -52,7 +52,7 @@ module pnp_itx_fp
   step_t v_step_r;
   vin_t v_data_r;
 
-  // Copy the window, then feed its lanes two at a time
+  // Serialize the window by pairs
   assign enter_valid = ser_busy_r;
   assign enter_pair  = ser_pair_r;
   assign enter_step  = ser_step_r;
@@ -81,8 +81,8 @@ module pnp_itx_fp
     end
   end
 
-  // Load +0 into the forced zeros of a phase tile: its last row when p = 1 and its last
-  // column when q = 1, which the line buffer leaves unread
+  // Load +0 into forced zeros
+  // The line buffer leaves them unread.
   always_comb begin
     for (int j = 0; j < ITX_PORTS; j++) begin
       forced[j] = (i_step.mode == MODE_WINO2) & i_step.stride2 &
@@ -120,7 +120,7 @@ module pnp_itx_fp
     );
   end
 
-  // Carry the pair and its step beside the lanes
+  // Carry pairs beside the lanes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pipe_valid_r <= '0;
@@ -148,7 +148,7 @@ module pnp_itx_fp
   assign done_pair  = pipe_pair_r[FP_LANE_LAT-1];
   assign done_step  = pipe_step_r[FP_LANE_LAT-1];
 
-  // Clear the lanes at or beyond the channel count
+  // Clear unused channel lanes
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       for (int n = 0; n < FP_PAIR_LANES; n++) begin
@@ -186,7 +186,7 @@ module pnp_itx_fp
     end
   end
 
-  // Retire a step one cycle before its V, as in INT8
+  // Retire steps a cycle early
   assign o_retire_valid = done_valid & (done_pair == PAIR_W'(FP_PAIRS - 1));
   assign o_retire_task_last = done_step.task_last;
 
@@ -196,7 +196,7 @@ module pnp_itx_fp
   assign o_idle = ~ser_busy_r & (pipe_valid_r == '0) & ~v_valid_r;
 
 `ifndef SYNTHESIS
-  // Expect a new window only once the serializer feeds its last pair
+  // Check window spacing
   property p_window_spacing;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_valid |-> !ser_busy_r || ser_pair_r == PAIR_W'(FP_PAIRS - 1);
@@ -210,7 +210,7 @@ module pnp_itx_fp
   a_fp16_only :
   assert property (p_fp16_only);
 
-  // Feed +0 at every forced zero of a phase tile in both lanes
+  // Check forced zeros feed +0
   for (genvar j = 0; j < ITX_PORTS; j++) begin : g_forced_checks
     property p_forced_zero;
       @(posedge i_clk) disable iff (!i_rst_n)

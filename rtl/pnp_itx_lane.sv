@@ -44,10 +44,11 @@ module pnp_itx_lane
       '{0, 1, 0, -1, 0, 0}
   };
 
-  // F(4x4) rows of B^T d held for each round
+  // Rows kept per F(4x4) round
   localparam int ROUND_ROWS[3][SEL_ROWS] = '{'{0, 1, 2, 3}, '{2, 3, 4, 5}, '{5, 5, 5, 5}};
 
-  // Window slot of F(4x4) row k, column c: rows in beat pairs {0, 2}, {1, 3}, {4, 5}
+  // Window place of F(4x4) rows
+  // F(4x4) rows come in beat pairs {0, 2}, {1, 3} and {4, 5}.
   function automatic int unsigned beat_of(input int unsigned k);
     return (k >= 4) ? 2 : k % 2;
   endfunction
@@ -56,7 +57,7 @@ module pnp_itx_lane
     return ((k >= 4) ? k - 4 : k / 2) * 8 + c;
   endfunction
 
-  // Terms of a value times a nonzero weight
+  // Negate terms of negative weights
   function automatic terms_t terms_weighted(input terms_t a, input int weight);
     return (weight > 0) ? a : terms_neg(a);
   endfunction
@@ -121,7 +122,7 @@ module pnp_itx_lane
     end
     addends[ADDENDS-1] = correction;
 
-    // Add one word at a time in carry-save form
+    // Add in carry-save form
     sum = '0;
     carry = '0;
     for (int n = 0; n < ADDENDS; n++) begin
@@ -192,7 +193,7 @@ module pnp_itx_lane
   logic [GROUPS-1:0] sign_r;
   terms_t [GROUPS-1:0] mt_r;
 
-  // Decode every word to its exact value and special terms
+  // Decode the words
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < WIN_BEATS; b++) begin
       for (int j = 0; j < ITX_PORTS; j++) begin
@@ -206,7 +207,7 @@ module pnp_itx_lane
     s1_round_r <= i_round;
   end
 
-  // Gather each column of the window, F(2x2) columns padded with zeros
+  // Gather window columns
   always_comb begin
     for (int c = 0; c < N4; c++) begin
       for (int k = 0; k < N4; k++) begin
@@ -222,8 +223,8 @@ module pnp_itx_lane
     end
   end
 
-  // Reduce the columns of B^T d in both tile sizes to carry-save form. The sums fit
-  // the column width, so the upper bits are dropped.
+  // Column pass in carry-save form
+  // The sums fit the column width, so the upper bits are dropped.
   always_comb begin
     for (int i = 0; i < N4; i++) begin
       for (int c = 0; c < N4; c++) begin
@@ -239,7 +240,7 @@ module pnp_itx_lane
     end
   end
 
-  // Keep the rows that the round uses, or pass the words through in direct modes
+  // Select the round's rows
   always_comb begin
     for (int s = 0; s < SEL_ROWS; s++) begin
       for (int c = 0; c < N4; c++) begin
@@ -273,9 +274,9 @@ module pnp_itx_lane
     end
   end
 
-  // Resolve each selected column by carry select. Both upper halves are held under
-  // keep, or synthesis merges them into one adder that takes the low carry in, and
-  // builds it as a ripple chain across the full width when its estimate has time to spare.
+  // Resolve each column by carry select
+  // Hold both upper halves under keep, or synthesis merges them into one adder on the low
+  // carry and can build it as a ripple chain across the full width.
   always_comb begin
     for (int s = 0; s < SEL_ROWS; s++) begin
       for (int c = 0; c < N4; c++) begin
@@ -302,7 +303,7 @@ module pnp_itx_lane
     s2_round_r <= s1_round_r;
   end
 
-  // Reduce the rows of (B^T d) B to carry-save form
+  // Row pass in carry-save form
   always_comb begin
     for (int s = 0; s < SEL_ROWS; s++) begin
       for (int l = 0; l < N4; l++) begin
@@ -319,8 +320,8 @@ module pnp_itx_lane
     end
   end
 
-  // Place each position of the round in its group. Groups past position 35 in round 2
-  // carry +0.
+  // Place positions in groups
+  // Groups past position 35 in round 2 carry +0.
   always_comb begin
     for (int p = 0; p < GROUPS; p++) begin
       if (s2_wino4_r) begin
@@ -347,8 +348,8 @@ module pnp_itx_lane
     end
   end
 
-  // Resolve each group by carry select, with both upper halves under keep as in the
-  // column stage
+  // Resolve each group by carry select
+  // Both upper halves stay under keep, as in the column stage.
   always_comb begin
     for (int p = 0; p < GROUPS; p++) begin
       v_low[p] = {1'b0, place_sum[p][ROW_LOW_W-1:0]} + {1'b0, place_carry[p][ROW_LOW_W-1:0]};
@@ -374,7 +375,7 @@ module pnp_itx_lane
     end
   end
 
-  // Take the magnitude and count its leading zeros
+  // Magnitude and leading zeros
   always_comb begin
     for (int p = 0; p < GROUPS; p++) begin
       mag_nxt[p] = v_r[p][FIX_V_W-1] ? MAG_W'(-v_r[p]) : MAG_W'(v_r[p]);
@@ -396,9 +397,10 @@ module pnp_itx_lane
     end
   end
 
-  // Rounds here because pnp_fp_norm would move the zero count of the stage before into this one
-  // Normalize and round once to FP32. Every value is a multiple of 2^-24 below 2^23,
-  // so no result is subnormal or overflows.
+  // Normalize and round once to FP32
+  // Round here rather than in pnp_fp_norm, which would pull the zero count of the stage
+  // before into this one. Every value is a multiple of 2^-24 below 2^23, so no result is
+  // subnormal or overflows.
   always_comb begin
     for (int p = 0; p < GROUPS; p++) begin
       logic [MAG_W-1:0] norm;

@@ -3,20 +3,20 @@
 package pnp_itx_pkg;
   import pnp_pkg::*;
 
-  // Window: up to three beats of one word per scratchpad port
+  // Window beats
   localparam int unsigned WIN_BEATS = 3;
 
   typedef spad_word_t [WIN_BEATS-1:0][ITX_PORTS-1:0] window_t;
 
-  // FP16 lanes handled per cycle, and the registers of one lane's pipeline
+  // FP16 lane pairs and latency
   localparam int unsigned FP_PAIR_LANES = 2;
   localparam int unsigned FP_PAIRS = LANES / FP_PAIR_LANES;
   localparam int unsigned FP_LANE_LAT = 4;
 
-  // Cycles from a complete FP16 window to its V
+  // FP16 window to V latency
   localparam int unsigned FP_WIN_LAT = 1 + FP_PAIRS + FP_LANE_LAT;
 
-  // Fixed-point widths, in units of 2^-24
+  // Fixed-point widths in 2^-24 units
   localparam int unsigned FIX_X_W = 41;
   localparam int unsigned FIX_T_W = 45;
   localparam int unsigned FIX_V_W = 48;
@@ -25,7 +25,7 @@ package pnp_itx_pkg;
   typedef logic signed [FIX_T_W-1:0] fix_t_t;
   typedef logic signed [FIX_V_W-1:0] fix_v_t;
 
-  // Special terms of a sum: any NaN, any +inf, any -inf, every term -0, every term +0
+  // Special terms: any NaN, any +inf, any -inf, all terms -0, all terms +0
   typedef struct packed {
     logic nan;
     logic pinf;
@@ -34,7 +34,7 @@ package pnp_itx_pkg;
     logic zpos;
   } terms_t;
 
-  // Terms of one FP16 value with coefficient +1
+  // Terms of one FP16 value
   function automatic terms_t terms_of(input logic [15:0] half);
     terms_t t;
     logic   special;
@@ -60,7 +60,7 @@ package pnp_itx_pkg;
     return t;
   endfunction
 
-  // Terms of a sum of two term sets
+  // Terms of a sum
   function automatic terms_t terms_add(input terms_t a, input terms_t b);
     terms_t t;
     t.nan  = a.nan | b.nan;
@@ -71,7 +71,7 @@ package pnp_itx_pkg;
     return t;
   endfunction
 
-  // Empty term set, the start of a sum
+  // Empty term set
   localparam terms_t TERMS_NONE = '{nan: 1'b0, pinf: 1'b0, ninf: 1'b0, zneg: 1'b1, zpos: 1'b1};
 
   // Exact FP16 value in units of 2^-24, zero for infinities and NaNs

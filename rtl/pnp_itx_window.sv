@@ -37,7 +37,7 @@ module pnp_itx_window
   assign phase  = wino & i_step.stride2;
   assign parity = phase ? i_step.round[0] : i_step.ix[0];
 
-  // Hold the last row of a phase tile at zero when p = 1, and its last column when q = 1
+  // Zero forced phase-tile slots
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       forced[g] = phase & ((i_step.round[1] & (g / WINO_SIZE == WINO_SIZE - 1)) |
@@ -45,8 +45,8 @@ module pnp_itx_window
     end
   end
 
-  // Pick each group's pixel and clear the masked lanes. A phase tile takes slot g and the
-  // pixel of its own parity.
+  // Pick each group's pixel
+  // A phase tile takes slot g and the pixel of its own parity.
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       logic [  SLOT_W:0] offset;
@@ -71,8 +71,8 @@ module pnp_itx_window
     end
   end
 
-  // Transform the 4x4 tile: rows of B^T d first, then columns of (B^T d) B. A phase tile
-  // takes the last row of B^T negated.
+  // Transform the 4x4 tile
+  // A phase tile takes B^T with its last row negated.
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
       for (int c = 0; c < WINO_SIZE; c++) begin
@@ -97,7 +97,7 @@ module pnp_itx_window
     end
   end
 
-  // Sign-extend raw pixels in direct modes
+  // Sign-extend direct-mode pixels
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       for (int i = 0; i < LANES; i++) begin
@@ -139,14 +139,14 @@ module pnp_itx_window
   assign o_v_step  = v_step_r;
 
 `ifndef SYNTHESIS
-  // Take INT8 steps only
+  // Check INT8 steps only
   property p_int8_only;
     @(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !i_step.fp16 && i_step.mode != MODE_WINO4;
   endproperty
   a_int8_only :
   assert property (p_int8_only);
 
-  // Hold every forced position of a phase tile at zero in every lane
+  // Check forced zeros
   for (genvar g = 0; g < GROUPS; g++) begin : g_forced_checks
     property p_forced_zero;
       @(posedge i_clk) disable iff (!i_rst_n)
