@@ -87,7 +87,7 @@ module pnp_cmd
     BUF_OFFER   = 3'd4
   } buf_state_e;
 
-  // Flags of a descriptor between hand-over and completion
+  // In-flight descriptor flags
   typedef struct packed {
     logic irq;
     logic [EVENTS-1:0] event_set;
@@ -98,8 +98,8 @@ module pnp_cmd
     return (idx - cons) & mask;
   endfunction
 
-  // Add the index to the low base bits only and take the upper bits from a
-  // precomputed increment, which keeps a 33-bit adder off the path.
+  // Add the index to the low base bits and take the upper bits from a precomputed
+  // increment, which keeps a 33-bit adder off the path.
   function automatic addr_t ring_addr(input logic [BASE_W-1:0] base,
                                       input logic [BASE_HIGH_W-1:0] base_high_inc, input idx_t idx);
     logic [IDX_W:0] low;
@@ -174,8 +174,8 @@ module pnp_cmd
 
   // Ring progress
   idx_t cons_idx_r;
-  // Copy of the consumer index for the port alone, kept apart in synthesis, so that
-  // the sequencer's input is not loaded by the index's own readers
+  // Keep a copy of the consumer index for the port alone, so that the index's own
+  // readers do not load the sequencer's input
   (* dont_touch = "true" *) idx_t cons_idx_out_r;
   idx_t fetch_idx_r;
   buf_state_e buf_state_r;
@@ -249,9 +249,8 @@ module pnp_cmd
   assign apb_access = i_apb_psel && i_apb_penable && apb_ready_r;
   assign apb_wr = apb_access && i_apb_pwrite && apb_mapped;
 
-  // Reads are decoded in the setup phase and answered from a register in the
-  // access phase, which keeps the read multiplexer off the output port. A
-  // read therefore returns the value that the register holds in the setup cycle.
+  // Decode reads in the setup phase and answer from a register in the access phase,
+  // to keep the read multiplexer off the port. A read returns the setup cycle's value.
   assign apb_setup_rd = i_apb_psel && !i_apb_pwrite && !apb_access;
 
   always_comb begin
@@ -296,7 +295,7 @@ module pnp_cmd
   );
   assign prod_merged = apb_merge(APB_DW'(prod_idx_r), i_apb_pwdata, i_apb_pstrb);
 
-  // Byte address bits, protection and bits above each field are ignored
+  // Ignore unused bits
   logic unused_bits;
   assign unused_bits = ^{
     i_apb_paddr[1:0],
@@ -341,7 +340,7 @@ module pnp_cmd
     end
   end
 
-  // Producer index, masked to the ring
+  // Mask the producer index
   always_comb begin
     prod_idx_nxt = prod_idx_r;
     if (wr_prod_idx) begin
@@ -370,8 +369,8 @@ module pnp_cmd
   assign event_ok = (event_r & buf_desc.event_wait) == buf_desc.event_wait;
   assign error_pending = i_dma_err_valid || i_inval_valid || dma_err_valid_r || inval_valid_r;
 
-  // Hold back a start while an error is on its way to the record, because it
-  // can belong to the buffered descriptor
+  // Hold back a start while an error is on its way to the record, because the
+  // error can belong to the buffered descriptor
   assign start_ok = (buf_state_r == BUF_WAIT) && !buf_drop && !error_pending && fence_ok && event_ok
       && !flag_full;
   assign o_desc_valid = start_ok || ((buf_state_r == BUF_OFFER) && !buf_drop);
@@ -420,14 +419,14 @@ module pnp_cmd
         default: buf_state_r <= BUF_EMPTY;
       endcase
 
-      // Count the beats of the fetch in flight
+      // Count beats in flight
       if ((buf_state_r == BUF_FILL) && i_fetch_beat_valid) begin
         beat_r <= i_fetch_beat_last ? '0 : beat_r + 1'b1;
       end
     end
   end
 
-  // Collect the beats, also those of a discarded fetch
+  // Collect beats, discarded fetches included
   always_ff @(posedge i_clk) begin
     if ((buf_state_r == BUF_FILL) && i_fetch_beat_valid) begin
       raw_r[beat_r] <= i_fetch_beat_data;
@@ -454,9 +453,9 @@ module pnp_cmd
 
   // Completion
 
-  // A completion of the recorded descriptor, or of one whose error arrives
-  // in the same cycle or waits in the error stage, is dropped. The index
-  // is compared with CONS_IDX only, because completions come in ring order.
+  // Drop a completion of the recorded descriptor, or of one whose error arrives now or
+  // waits in the error stage. Comparing with CONS_IDX alone is enough, because
+  // completions come in ring order.
   assign done_blocked = aborting_r || halted_r
       || (err_active_r && (err_index_r == cons_idx_r))
       || (dma_err_valid_r && (dma_err_idx_r == cons_idx_r))
@@ -529,8 +528,8 @@ module pnp_cmd
     end
   end
 
-  // Register the interrupt lines from the next status and enable, so that each
-  // equals its function of IRQ_STATUS and IRQ_ENABLE in every cycle
+  // Register the interrupt lines from the next status and enable, so that each matches
+  // IRQ_STATUS and IRQ_ENABLE in every cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       irq_done_r  <= 1'b0;
@@ -566,7 +565,7 @@ module pnp_cmd
     inval_code_r <= i_inval_code;
   end
 
-  // Pick the older error; on a tie the DMA error wins
+  // Pick the older error, DMA first on a tie
   assign age_dma = ring_age(dma_err_idx_r, cons_idx_r, ring_mask_r);
   assign age_inval = ring_age(inval_idx_r, cons_idx_r, ring_mask_r);
   assign age_recorded = ring_age(err_index_r, cons_idx_r, ring_mask_r);
@@ -577,7 +576,7 @@ module pnp_cmd
   assign pick_valid = dma_live || inval_live;
   assign pick_age = pick_dma ? age_dma : age_inval;
 
-  // Record it unless an older or equal descriptor already failed
+  // Record only the oldest failure
   assign err_take = pick_valid && !aborting_r && !halted_r
       && (!err_active_r || (pick_age < age_recorded));
 
@@ -604,9 +603,9 @@ module pnp_cmd
 
   // Halt and abort
 
-  // Take the datapath's idle a cycle late, because it arrives late from its
-  // units and fans out through the abort and halt ends. The datapath starts
-  // only on work from the sequencer, which is idle in both cycles checked.
+  // Take the datapath's idle a cycle late, because it arrives late and fans out through
+  // the abort and halt ends. The datapath starts only on sequencer work, and the
+  // sequencer is idle in both cycles checked.
   assign units_idle = i_seq_idle && i_dma_idle && i_dp_idle;
   assign all_idle = i_seq_idle && i_dma_idle && dp_idle_r;
 
@@ -661,8 +660,8 @@ module pnp_cmd
 
   // Status and counters
 
-  // Drop BUSY with the end of an abort or the halt, which also clear the flag queue, so it
-  // reads clear once ABORT_DONE or ERROR is set
+  // Drop BUSY when an abort or halt ends, with the flag queue, so that it reads clear
+  // once ABORT_DONE or ERROR is set
   assign busy_nxt = !(abort_end || halt_now) && (aborting_r || (buf_state_r != BUF_EMPTY)
       || !flag_empty || !units_idle || fetch_go);
 
@@ -754,7 +753,7 @@ module pnp_cmd
     endcase
   end
 
-  // Register the answer ahead of the access phase
+  // Register the read answer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       apb_prdata_r <= '0;
@@ -765,9 +764,9 @@ module pnp_cmd
     end
   end
 
-  // The top level holds PREADY low in the first reset cycle. The error flag is set
-  // only in the cycle after a setup phase, which is the access phase because no
-  // access waits, so it drives PSLVERR straight from its register.
+  // The top level holds PREADY low in the first reset cycle. The error flag is set only in
+  // the cycle after a setup phase, which is the access phase because no access waits, so
+  // PSLVERR comes straight from its register.
   assign o_apb_pready  = apb_ready_r;
   assign o_apb_pslverr = apb_slverr_r;
   assign o_apb_prdata  = apb_prdata_r;
@@ -784,7 +783,7 @@ module pnp_cmd
                    i_apb_psel && !i_apb_penable |=> o_apb_pready)
   else $error("pnp_cmd: wait state after a setup phase");
 
-  // Fetch handshake: held until accepted, unless withdrawn by an abort or an error
+  // Check the fetch handshake
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_fetch_valid && !i_fetch_ready |=> o_fetch_valid || buf_drop)
   else $error("pnp_cmd: fetch request dropped before it was accepted");
@@ -802,7 +801,7 @@ module pnp_cmd
                    i_fetch_beat_valid && i_fetch_beat_last |-> beat_r == BEAT_W'(DESC_BEATS - 1))
   else $error("pnp_cmd: fetch burst is not four beats long");
 
-  // Descriptor hand-over: one at a time, held until accepted
+  // Check the descriptor hand-over
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_desc_valid && !i_desc_ready |=> o_desc_valid || buf_drop)
   else $error("pnp_cmd: descriptor offer dropped before it was accepted");
@@ -823,7 +822,7 @@ module pnp_cmd
                    done_ok |-> i_desc_done_idx == cons_idx_r)
   else $error("pnp_cmd: completion out of ring order");
 
-  // No completion for a dropped descriptor
+  // Check dropped descriptors never complete
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    err_active_r && (cons_idx_r == err_index_r) && !abort_end
                    |=> cons_idx_r == $past(

@@ -18,7 +18,7 @@ module pnp_cmd_count64 #(
   logic [HALF_W-1:0] capture_r;
   logic capture_fix_r;
 
-  // Split count with a registered carry between the halves
+  // Count with a registered carry
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lo_r <= '0;
@@ -39,9 +39,8 @@ module pnp_cmd_count64 #(
     end
   end
 
-  // Capture the upper half on a read of the lower half.
-  // A carry still in flight is added in the next cycle, which is before
-  // the earliest following APB access phase.
+  // Capture the upper half on a read of the lower half
+  // A carry in flight is added a cycle later, which is before the next APB access phase.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       capture_r <= '0;

@@ -12,7 +12,7 @@ module pnp_cmd_satcount #(
 
   logic [WIDTH-1:0] count_r;
 
-  // Count up and hold at all ones
+  // Count and saturate
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;

@@ -39,7 +39,7 @@ module pnp_fifo #(
     end
   end
 
-  // Payload needs no reset: an entry is read only after its push
+  // Store the payload
   always_ff @(posedge i_clk) begin
     if (i_push) begin
       mem_r[wr_ptr_r] <= i_data;
@@ -57,7 +57,7 @@ module pnp_fifo #(
   logic count_ok;
   logic ptr_ok;
 
-  // A push into a full FIFO must pop in the same cycle; a pop needs an entry
+  // Check push and pop
   assign push_ok  = !i_push || !o_full || i_pop;
   assign pop_ok   = !i_pop || !o_empty;
   assign count_ok = count_r <= (PW + 1)'(DEPTH);
