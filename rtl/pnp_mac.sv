@@ -3,7 +3,7 @@
 module pnp_mac
   import pnp_pkg::*;
 #(
-    // Fewer groups only for a reduced layout; the shipped array has all of them
+    // Fewer groups serve only a reduced layout
     parameter int unsigned POSITION_GROUPS = GROUPS
 ) (
     input logic i_clk,
@@ -24,7 +24,7 @@ module pnp_mac
     output logic o_idle
 );
 
-  // FP16 stages: cells, recombination and alignment, signed sum, rounding
+  // FP16 pipeline stages
   localparam int unsigned FP_STAGES = 4;
   localparam logic [1:0] LAST_PHASE = 2'(FP_STEP_CYCLES - 1);
 
@@ -59,7 +59,7 @@ module pnp_mac
     end
   end
 
-  // Select the shadow sets to fill
+  // Select shadow sets to fill
   always_comb begin
     for (int g = 0; g < POSITION_GROUPS; g++) begin
       wset_write[g] = i_wset_valid & (i_wset_all | (i_wset_group == 4'(g)));
@@ -86,7 +86,7 @@ module pnp_mac
     end
   end
 
-  // Step an FP16 step through its four cycles, channels 2k and 2k+1 in cycle k
+  // Sequence FP16 step cycles
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       fp_valid_r <= '0;
@@ -111,7 +111,7 @@ module pnp_mac
     end
   end
 
-  // Carry each step beside its sums
+  // Carry steps beside sums
   always_ff @(posedge i_clk) begin
     if (i_v_valid) begin
       mul_step_r <= i_v_step;
@@ -154,12 +154,12 @@ module pnp_mac
   assign o_idle = ~mul_valid_r & ~tree_valid_r & ~out_valid_r & ~|fp_valid_r;
 
 `ifndef SYNTHESIS
-  // Refuse a group count outside the array
+  // Check the group count
   if (POSITION_GROUPS < 1 || POSITION_GROUPS > GROUPS) begin : g_groups_check
     $error("POSITION_GROUPS must be 1 to %0d", GROUPS);
   end
 
-  // Check the fixed latency of each format and the unchanged step
+  // Check the fixed latency
   property p_fixed_latency;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_v_valid && !i_v_step.fp16 |-> ##MAC_LAT o_p_valid && o_p_step == $past(
@@ -188,14 +188,14 @@ module pnp_mac
   a_no_stray_sums :
   assert property (p_no_stray_sums);
 
-  // An FP16 step holds the cells for FP_STEP_CYCLES cycles
+  // Check FP16 step spacing
   property p_fp_step_spacing;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear) i_v_valid |-> !fp_valid_r[0] || fp_last[0];
   endproperty
   a_fp_step_spacing :
   assert property (p_fp_step_spacing);
 
-  // A step of the other format enters only after the array has emptied
+  // Check formats never mix
   property p_one_format;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_v_valid |-> (i_v_step.fp16 ? !mul_valid_r && !tree_valid_r : fp_valid_r == '0);
@@ -203,7 +203,7 @@ module pnp_mac
   a_one_format :
   assert property (p_one_format);
 
-  // Forbid a shadow write in the cycle of a swap
+  // Check no fill at swap
   property p_no_fill_at_swap;
     @(posedge i_clk) disable iff (!i_rst_n) enter_swap |-> !i_wset_valid;
   endproperty

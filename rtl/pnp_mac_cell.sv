@@ -15,12 +15,12 @@ module pnp_mac_cell
   logic signed [ELEM_W:0] data;
   logic signed [ELEM_W+WREG_W-1:0] product;
 
-  // Extend by sign in INT8 and by zero for significand pieces
+  // Extend the operands
   assign weight = {~i_unsigned & i_weight[WREG_W-1], i_weight};
   assign data = {~i_unsigned & i_data[ELEM_W-1], i_data};
   assign product = (ELEM_W + WREG_W)'(weight * data);
 
-  // Register the product at the end of the first multiplier stage
+  // Register the first stage
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       o_product <= product;

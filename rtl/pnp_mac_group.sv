@@ -39,8 +39,8 @@ module pnp_mac_group
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned SCALE_W = 10;
 
-  // The sum's value is magnitude * 2^(exp_max - EXP_OFFSET), where exp_max adds
-  // the two operands' biased exponents
+  // A sum is worth magnitude * 2^(exp_max - EXP_OFFSET), where exp_max adds the
+  // two operands' biased exponents
   localparam int unsigned EXP_OFFSET = 304;
 
   wset_t shadow_r;
@@ -73,7 +73,7 @@ module pnp_mac_group
   logic [SIG_W-1:0] u_sig[CHANNELS][LANES];
   logic [4:0] u_zeros[CHANNELS][LANES];
 
-  // Product terms of the two channels of this cycle
+  // Product terms per channel
   logic [CHANNELS-1:0][LANES-1:0] off_diagonal;
   logic [CHANNELS-1:0][LANES-1:0] invalid;
   logic [CHANNELS-1:0][LANES-1:0] term_sign;
@@ -112,15 +112,14 @@ module pnp_mac_group
     end
   end
 
-  // Activate the shadow set with the step that carries the swap
+  // Swap in the shadow set
   always_ff @(posedge i_clk) begin
     if (i_swap) begin
       active_r <= shadow_r;
     end
   end
 
-  // Capture the transformed inputs as the two operand pieces of the cells:
-  // the INT8 value twice, or the low and high halves of the FP32 significand
+  // Split inputs into operand pieces
   always_ff @(posedge i_clk) begin
     if (i_load) begin
       for (int i = 0; i < LANES; i++) begin
@@ -131,9 +130,9 @@ module pnp_mac_group
     end
   end
 
-  // Keep the operand selects of each lane: INT8, or the cycle of an FP16
-  // step. Each lane has its own copy because one register could not reach
-  // the weight multiplexers of all 64 cells in time.
+  // Register the operand selects
+  // Each lane has its own copy, because one register could not reach the weight
+  // multiplexers of all 64 cells in time.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       select_r   <= '0;
@@ -163,7 +162,7 @@ module pnp_mac_group
     end
   end
 
-  // Pick and decode the weights of channels 2k and 2k+1
+  // Decode this cycle's weights
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
       for (int i = 0; i < LANES; i++) begin
@@ -182,10 +181,9 @@ module pnp_mac_group
     end
   end
 
-  // Route INT8 weights or significand halves to the cells through one level of
-  // one-hot selection. Cell (o, i) multiplies weight o of lane i in INT8. In
-  // cycle k of an FP16 step it multiplies piece o mod 4 of channel 2k + o / 4:
-  // odd pieces take the weight's high half, pieces 2 and 3 the input's high half.
+  // Route weights to the cells
+  // In cycle k of an FP16 step, cell (o, i) multiplies piece o mod 4 of channel 2k + o / 4.
+  // Odd pieces take the weight's high half, and pieces 2 and 3 the input's high half.
   always_comb begin
     for (int o = 0; o < LANES; o++) begin
       for (int i = 0; i < LANES; i++) begin
@@ -207,7 +205,7 @@ module pnp_mac_group
     end
   end
 
-  // Multiply every weight of the active set by its input lane
+  // Multiply weights by inputs
   for (genvar o = 0; o < LANES; o++) begin : g_out
     for (genvar i = 0; i < LANES; i++) begin : g_in
       pnp_mac_cell u_cell (
@@ -221,7 +219,7 @@ module pnp_mac_group
     end
   end
 
-  // Sum the eight products of each output lane
+  // Sum each output lane
   always_comb begin
     for (int o = 0; o < LANES; o++) begin
       tree_sum[o] = '0;
@@ -231,8 +229,8 @@ module pnp_mac_group
     end
   end
 
-  // Classify the FP16 products. Depthwise steps turn every product between
-  // different lanes into +0, so a NaN or infinity never crosses channels.
+  // Classify the FP16 products
+  // Depthwise steps force cross-lane products to +0, so a NaN or infinity never crosses channels.
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
       for (int i = 0; i < LANES; i++) begin
@@ -250,7 +248,7 @@ module pnp_mac_group
     end
   end
 
-  // Take the largest exponent of the live products by parallel comparison
+  // Find the largest live exponent
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
       for (int i = 0; i < LANES; i++) begin
@@ -287,7 +285,7 @@ module pnp_mac_group
     end
   end
 
-  // Fused dot products of channels 2k and 2k+1
+  // Fused dot products
   for (genvar c = 0; c < CHANNELS; c++) begin : g_dot
     for (genvar i = 0; i < LANES; i++) begin : g_lane
       for (genvar p = 0; p < PIECES; p++) begin : g_piece
@@ -324,10 +322,9 @@ module pnp_mac_group
     logic [NORM_W-1:0] sum_mag;
     logic [31:0] rounded;
 
-    // Recombine the four significand pieces and align each product below the
-    // largest exponent. The shift sits here, beside the recombination, because
-    // the sum stage has no time left for it. The shift amount comes early from
-    // the exponents, and the sticky bit from the trailing zeros of the operands.
+    // Recombine and align the products
+    // Align here rather than in the sum stage, which has no time left. The shift comes early
+    // from the exponents, and the sticky bit from the operands' trailing zeros.
     always_comb begin
       for (int i = 0; i < LANES; i++) begin
         magnitude[i] = MAG_W'(piece[c][i][0]) + (MAG_W'(piece[c][i][1]) << HALF_W)
@@ -339,8 +336,8 @@ module pnp_mac_group
       end
     end
 
-    // Jam each product's sticky bit below it. A negative product is kept
-    // inverted, so the sum stage adds its two's complement with no select.
+    // Jam sticky bits below products
+    // Keep a negative product inverted, so the sum stage adds its two's complement with no select.
     always_ff @(posedge i_clk) begin
       if (i_fp_align_en) begin
         for (int i = 0; i < LANES; i++) begin
@@ -361,8 +358,8 @@ module pnp_mac_group
       end
     end
 
-    // Add the products with signs. The negated sum is built in parallel, so
-    // the magnitude needs no carry chain after the sign is known.
+    // Add the signed products
+    // Build the negated sum in parallel, so the magnitude needs no carry chain after the sign.
     always_comb begin
       negatives = '0;
       for (int i = 0; i < LANES; i++) begin
@@ -390,8 +387,8 @@ module pnp_mac_group
       end
     end
 
-    // Round the magnitude once. A sum of zero takes the sign of its zero
-    // products, which is set only when no product is live.
+    // Round once
+    // A zero sum takes the sign of its zero products, which is set only when none is live.
     assign sum_mag = sum_negative_r ? sum_negated_r : sum_r;
 
     pnp_fp_norm #(
@@ -416,7 +413,7 @@ module pnp_mac_group
     end
   end
 
-  // Write all eight sums in INT8, or the two channels of one FP16 cycle
+  // Write the partial sums
   always_ff @(posedge i_clk) begin
     if (i_sum_en) begin
       for (int o = 0; o < LANES; o++) begin
@@ -430,7 +427,7 @@ module pnp_mac_group
   end
 
 `ifndef SYNTHESIS
-  // Check that a step multiplies with the set active as it entered
+  // Check the swap
   property p_swap_takes_shadow;
     @(posedge i_clk) disable iff (!i_rst_n) i_swap |=> active_r == $past(
         shadow_r
@@ -447,7 +444,7 @@ module pnp_mac_group
   a_active_holds :
   assert property (p_active_holds);
 
-  // Keep the INT8 and FP16 stages apart
+  // Check formats never mix
   property p_one_format_in_cells;
     @(posedge i_clk) disable iff (!i_rst_n) !(i_mul_en && i_fp_mul_en);
   endproperty
