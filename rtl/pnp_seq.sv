@@ -73,7 +73,7 @@ module pnp_seq
     A_INVAL
   } accept_state_e;
 
-  // Release list of a started compute task
+  // Compute task release list
   typedef struct packed {
     logic in_last;
     logic in_half;
@@ -91,8 +91,8 @@ module pnp_seq
 
   drop_t drop_ctl;
 
-  // Slot states and extents. Only the monitors read the weight and parameter
-  // entries, whose extents stay zero.
+  // Slot states and extents
+  // Only the monitors read the weight and parameter entries, whose extents stay zero.
   /* verilator lint_off UNUSEDSIGNAL */
   slot_state_e [SLOTS-1:0] slot_state;
   spad_addr_t [SLOTS-1:0] slot_lo_r;
@@ -180,7 +180,7 @@ module pnp_seq
   assign drop_ctl.ring_mask = i_ring_mask;
   assign held_dropped = is_dropped(drop_ctl, check_idx);
 
-  // Cross-layer overlap of the held layer with each layer in flight
+  // Cross-layer overlap
   logic cross_hit;
   tag_t cross_tag;
 
@@ -256,7 +256,7 @@ module pnp_seq
     end
   end
 
-  // A check failure of a dropped descriptor is not reported
+  // Suppress failures of dropped descriptors
   assign o_inval_valid = (acc_state_r == A_INVAL) && !held_dropped;
   assign o_inval_idx   = check_idx;
   assign o_inval_code  = check_code;
@@ -379,7 +379,7 @@ module pnp_seq
   release_t rq_head;
   release_t rq_push;
 
-  // Queue heads of dropped descriptors stay put; only the open accumulation may finish
+  // Hold the queue heads of dropped descriptors. Only the open accumulation may finish.
   logic lq_dropped;
   logic lq_issue;
   logic sq_dropped;
@@ -400,7 +400,7 @@ module pnp_seq
   assign lq_dropped = lq_valid && is_dropped(drop_ctl, lq_head.work.desc_idx);
   assign lq_issue = lq_valid && (!lq_dropped ||
       (lq_head.cont && finish_open && (lq_head.serial == comp_open_serial)));
-  // Offer nothing in the clear cycle: the queues still hold the aborted tasks
+  // Offer nothing in the clear cycle, because the queues still hold the aborted tasks
   assign o_load_valid = lq_issue && load_grant && !i_clear;
   assign o_load = lq_head.work;
   assign lq_pop = o_load_valid && i_load_ready;
@@ -522,7 +522,7 @@ module pnp_seq
       .o_idle(comp_idle)
   );
 
-  // Releases at the retire of each task's last step
+  // Queue releases for the retire
   assign rq_push.in_last  = cq_head.in_last;
   assign rq_push.in_half  = cq_head.in_half;
   assign rq_push.wgt_last = cq_head.wgt_last;
@@ -551,7 +551,7 @@ module pnp_seq
 
   assign retire_fire = i_retire_valid && i_retire_task_last && rq_valid;
 
-  // Extents of the slots in use
+  // Track slot extents
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       slot_lo_r <= '0;
@@ -576,7 +576,7 @@ module pnp_seq
     end
   end
 
-  // Layers in flight and their completion in ring order
+  // Complete layers in ring order
   logic head_done;
 
   assign head_done = layer_r[layer_rd_r].valid && layer_r[layer_rd_r].done;
@@ -615,7 +615,7 @@ module pnp_seq
   assign o_desc_done_valid = head_done;
   assign o_desc_done_idx   = layer_r[layer_rd_r].idx;
 
-  // Work handed out and not finished
+  // Count work handed out
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       loads_out_r  <= '0;
@@ -634,7 +634,7 @@ module pnp_seq
   logic open_job_left;
   assign open_job_left = i_abort && comp_open_job;
 
-  // Idle once nothing issuable is queued and nothing handed out is open
+  // Report idle
   assign o_idle = (acc_state_r == A_IDLE || (acc_state_r == A_WAIT && held_dropped)) &&
       check_ready && !tiler_busy && !(lq_valid && lq_issue) && !(sq_valid && !sq_dropped) &&
       !(cq_valid && cq_issue) && comp_idle && (!comp_open_job || i_abort) && !rq_valid &&
@@ -645,11 +645,11 @@ module pnp_seq
   assign o_stall_load = cq_issue && cq_wait_load;
   assign o_stall_store = (cq_issue && !cq_wait_load && cq_wait_out) || comp_wait_buffer;
 
-  // Every retire of a task's last step has its release list
+  // Check release lists
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
                    i_retire_valid && i_retire_task_last |-> rq_valid);
 
-  // Activation slots in use hold disjoint extents
+  // Check slot extents
   for (genvar a = 0; a < int'(SLOT_WGT0); a++) begin : g_extent
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
                      (slot_state[a] != SLOT_FREE) |-> (slot_lo_r[a] <= slot_hi_r[a]));
@@ -662,7 +662,7 @@ module pnp_seq
   end
 
 `ifndef SYNTHESIS
-  // A layer starts beside older layers only when it overlaps none of them
+  // Check cross-layer starts
   logic start_overlap;
 
   always_comb begin
@@ -681,7 +681,7 @@ module pnp_seq
                    tiler_start |-> !start_overlap || (layer_count_r == 0));
 `endif
 
-  // Queue handshakes towards the DMA
+  // Check DMA queue handshakes
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear || i_abort || i_drop_valid)
                    o_load_valid && !i_load_ready |=> o_load_valid && $stable(
       o_load
@@ -694,11 +694,11 @@ module pnp_seq
                    o_desc_done_valid |=> !o_desc_done_valid || layer_r[layer_rd_r].done);
 
 `ifndef SYNTHESIS
-  // Offer the DMA no task during an abort
+  // Check an abort offers nothing
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
                    i_abort |-> !o_load_valid && !o_store_valid);
 
-  // Leave no task waiting for a load that the abort keeps from being handed out
+  // Check no load is stranded
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
                    i_abort && cq_issue && cq_wait_load |-> (loads_out_r != 0));
 `endif

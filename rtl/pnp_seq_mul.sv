@@ -26,12 +26,11 @@ module pnp_seq_mul #(
   logic [B_W-1:0] low_r;
   logic [PART_W-1:0] sum;
 
-  // Add the registered partial product to the running high part
+  // Accumulate the partial product
   assign sum = PART_W'(high_r) + partial_r;
 
-  // Take one digit a cycle, least significant first, and add it a cycle later.
-  // The partial product is registered so that the digit product and the
-  // accumulating add fall in separate cycles.
+  // Take one digit a cycle, least significant first
+  // Register the partial product, so that the digit product and the add fall in separate cycles.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       left_r <= '0;
@@ -66,7 +65,7 @@ module pnp_seq_mul #(
   assign o_p = {high_r, low_r};
 
 `ifndef SYNTHESIS
-  // Start only when idle
+  // Check starts when idle
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy);
 `endif
 

@@ -3,11 +3,11 @@
 package pnp_seq_pkg;
   import pnp_pkg::*;
 
-  // Layers held between acceptance and completion
+  // Layers in flight
   localparam int unsigned LAYERS = 4;
   localparam int unsigned TAG_W = 2;
 
-  // Scratchpad extents a layer claims: six regions and two resident tensors
+  // Extents a layer claims
   localparam int unsigned SPANS = 8;
 
   // Tile and block counters
@@ -16,7 +16,7 @@ package pnp_seq_pkg;
   localparam int unsigned CNT_W = 7;
   localparam int unsigned SERIAL_W = 8;
 
-  // Parameter buffer words of one output block's records
+  // Parameter words per output block
   localparam int unsigned PAR_WORDS = LANES * 16 / (PBUF_WW / 8);
 
   typedef logic [TAG_W-1:0] tag_t;
@@ -33,7 +33,7 @@ package pnp_seq_pkg;
 
   typedef span_t [SPANS-1:0] spans_t;
 
-  // Derived geometry of one layer, fixed while the layer is in flight
+  // Derived layer geometry
   typedef struct packed {
     idx_t desc_idx;
     mode_e mode;
@@ -103,7 +103,7 @@ package pnp_seq_pkg;
     T_STORE
   } tiler_state_e;
 
-  // Compute task: one batch, one output block, one chunk of input blocks
+  // Compute task
   typedef struct packed {
     tag_t tag;
     idx_t desc_idx;
@@ -143,7 +143,7 @@ package pnp_seq_pkg;
     logic out_last;
   } ctask_t;
 
-  // Load or store with its layer and accumulation
+  // Queued load or store
   typedef struct packed {
     dma_task_t work;
     tag_t tag;
@@ -151,7 +151,7 @@ package pnp_seq_pkg;
     logic cont;
   } qtask_t;
 
-  // Drop and abort controls from the command processor
+  // Drop and abort controls
   typedef struct packed {
     logic abort_all;
     logic drop_valid;
@@ -160,7 +160,7 @@ package pnp_seq_pkg;
     idx_t ring_mask;
   } drop_t;
 
-  // A descriptor is dropped when it is the dropped one or younger in ring order
+  // Match dropped descriptors
   function automatic logic is_dropped(input drop_t ctl, input idx_t idx);
     idx_t age_drop;
     idx_t age_idx;
@@ -169,7 +169,7 @@ package pnp_seq_pkg;
     return ctl.abort_all || (ctl.drop_valid && (age_idx >= age_drop));
   endfunction
 
-  // Extent of a word interval pair
+  // Overlap of two extents
   function automatic logic span_overlap(input span_t a, input span_t b);
     return a.used && b.used && (a.lo <= b.hi) && (b.lo <= a.hi);
   endfunction

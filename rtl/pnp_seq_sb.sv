@@ -48,7 +48,7 @@ module pnp_seq_sb
     output slot_state_e [SLOTS-1:0] o_slot_state
 );
 
-  // Slot kinds: output slots are filled by compute and emptied by the DMA
+  // Output slots, filled by compute
   localparam logic [SLOTS-1:0] OUT_SLOTS = SLOTS'(1) << SLOT_OUT0 | SLOTS'(1) << SLOT_OUT1;
 
   function automatic logic [SLOTS-1:0] one_hot(input logic valid, input slot_e slot);
@@ -75,20 +75,20 @@ module pnp_seq_sb
     end
   end
 
-  // Loads fill only loaded slots that are free
+  // Match loads to free slots
   logic [SLOTS-1:0] load_hit;
 
   assign load_hit = one_hot(i_load_valid, i_load_slot) & ~OUT_SLOTS;
   assign o_load_grant = (load_hit & free_slots) != '0;
 
-  // Stores empty only output slots that are full
+  // Match stores to full outputs
   logic [SLOTS-1:0] store_hit;
 
   assign store_hit = one_hot(i_store_valid, i_store_slot) & OUT_SLOTS;
   assign o_store_grant = (store_hit & ready_slots) != '0;
 
-  // Compute tasks: slots used first must be loaded (or, for output, free), the
-  // others must already belong to compute
+  // A task's first use of a slot needs it loaded, or free for an output slot, and
+  // later uses need it held by compute
   slot_e task_in_slot;
   slot_e task_wgt_slot;
   slot_e task_out_slot;
@@ -122,7 +122,7 @@ module pnp_seq_sb
   assign o_task_grant = i_task_valid && !o_task_wait_load && !o_task_wait_out &&
       ((task_kept & ~user_slots) == '0);
 
-  // Events on each slot in this cycle
+  // Slot events
   logic [SLOTS-1:0] ev_load;
   logic [SLOTS-1:0] ev_store;
   logic [SLOTS-1:0] ev_claim;
@@ -190,7 +190,7 @@ module pnp_seq_sb
   assign o_slot_state = slot_state_r;
 
 `ifndef SYNTHESIS
-  // Every completion and release finds its slot with the owner that ends
+  // Check completions find their owner
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
                    i_load_done_valid |-> (ev_filled & dma_slots) != '0)
   else $error("pnp_seq_sb: load completion for a slot that is not loading");
@@ -203,7 +203,7 @@ module pnp_seq_sb
     else $error("pnp_seq_sb: release of slot %0d, which no task or job holds", s);
   end
 
-  // A task that continues on its slots finds them still held
+  // Check held slots stay held
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
                    i_task_valid && !o_task_wait_load && !o_task_wait_out |->
                    (task_kept & ~user_slots) == '0)

@@ -58,7 +58,7 @@ module pnp_seq_strip
 
   assign tw_log = (i_cfg.mode == MODE_WINO2) ? 3'd1 : ((i_cfg.mode == MODE_WINO4) ? 3'd2 : 3'd4);
   assign k_size = (i_cfg.mode inside {MODE_CONV1, MODE_MATMUL}) ? DIM_W'(1) : DIM_W'(3);
-  // Output columns of a number of tile columns: 3 each in stride-2 F(2x2), else a power of two
+  // Output columns of tile columns
   function automatic tile_t cols_of(input logic [2:0] tw, input logic wino_s2, input tile_t tiles);
     return wino_s2 ? (tiles << 1) + tiles : tiles << tw;
   endfunction
@@ -88,16 +88,16 @@ module pnp_seq_strip
     return ((DIM_W'(cols_of(tw, wino_s2, ntc)) - DIM_W'(1)) << stride2) + k;
   endfunction
 
-  // Whole tile rows per batch of a narrower last strip, by repeated addition
+  // Count last-strip batch rows
   assign batch_max = (i_cfg.mode == MODE_WINO4) ? CNT_W'(SEG_WINO4) : CNT_W'(BATCH_MAX);
   assign row_step = (ntc_r > TILE_W'(BATCH_MAX)) ? 8'd0 :
       (i_cfg.pool_pairs ? 8'(ntc_r << 1) : 8'(ntc_r));
   assign rows_done = (ntc_r == i_cfg.strip_tc) || (row_step == 0) ||
       (ntc_r > TILE_W'(batch_max)) || (9'(sum_r) + 9'(row_step) > 9'(batch_max));
 
-  // One step a cycle for timing: this strip's boxes and the next strip, then the batch rows.
+  // Work out the strip one step a cycle, for timing
   // With pooling and an odd output width, a last strip of one tile column can hold no
-  // pooled column. It is not run, because its store would be empty.
+  // pooled column. It is skipped, because its store would be empty.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       tc0_r <= '0;
@@ -179,7 +179,7 @@ module pnp_seq_strip
   assign o_store_col0 = store_col0_r;
   assign o_store_cols = store_cols_r;
 
-  // A strip is whole or the last one, and its geometry is settled before it is used
+  // Check strip geometry
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
                    o_done |-> (ntc_r == i_cfg.strip_tc) || last_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

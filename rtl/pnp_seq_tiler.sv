@@ -49,7 +49,7 @@ module pnp_seq_tiler
   addr_t grp_res_addr_r;
   addr_t grp_out_addr_r;
 
-  // Column strip and the next one
+  // Column strips
   logic strip_done;
   tile_t strip_tc0;
   tile_t strip_ntc;
@@ -87,7 +87,7 @@ module pnp_seq_tiler
   addr_t ob_wgt_addr_r;
   logic par_half_r;
 
-  // Band whose loads go out: the task band, or in the resident order the one after it
+  // Load band, one ahead in the resident order
   logic ld_next_r;
   logic ld_prime_r;
   blk_t ld_nob_r;
@@ -157,7 +157,7 @@ module pnp_seq_tiler
       .o_store_cols(store_cols)
   );
 
-  // Batch shape: whole rows (or row pairs) when they fit, else row segments
+  // Choose rows or row segments
   assign seg_mode = (strip_rows == 0);
   assign seg_cols = cfg_r.pool_pairs ? CNT_W'(SEG_POOL) :
       ((cfg_r.mode == MODE_WINO4) ? CNT_W'(SEG_WINO4) : CNT_W'(BATCH_MAX));
@@ -257,7 +257,7 @@ module pnp_seq_tiler
           state_r <= T_BAND;
         end
 
-        // Resident loads: the first band and the one after it, then one band ahead
+        // Load resident bands ahead
         T_LSTART: begin
           ld_nob_r <= ld_nob;
           if (!ld_more) begin
@@ -340,7 +340,7 @@ module pnp_seq_tiler
           state_r <= cfg_r.stream ? T_SPAR : T_TASK;
         end
 
-        // Resident compute tasks, one per output block of the group
+        // Issue resident compute tasks
         T_TASK: begin
           if (i_task_ready) begin
             serial_r <= serial_r + 1'b1;
@@ -366,7 +366,7 @@ module pnp_seq_tiler
           end
         end
 
-        // Streaming order: parameters of one output block, then its first chunk
+        // Load streaming parameters
         T_SPAR: begin
           if (i_load_ready) begin
             ib0_r <= '0;
@@ -394,7 +394,8 @@ module pnp_seq_tiler
             chunk_half_r  <= !chunk_half_r;
             chunk_first_r <= 1'b0;
             if (!last_chunk) begin
-              // Step past this chunk: the large chunks come first, one block more than the others
+              // Step to the next chunk
+              // Large chunks come first and hold one block more than the others.
               ib0_r <= ib0_r + nib_r;
               nib_r <= (big_left_r > BLK_W'(1)) ? cfg_r.chunk_max : cfg_r.chunk_max - BLK_W'(1);
               if (big_left_r != 0) big_left_r <= big_left_r - BLK_W'(1);
@@ -430,7 +431,7 @@ module pnp_seq_tiler
           end
         end
 
-        // Store the band, then the next band, group or strip
+        // Store the band
         T_STORE: begin
           if (i_store_ready) begin
             band_half_r  <= !band_half_r;
@@ -471,7 +472,7 @@ module pnp_seq_tiler
     end
   end
 
-  // Next strip after the last band of the last group of a strip
+  // Advance the strip
   assign strip_next = (state_r == T_STORE) && i_store_ready && last_band &&
       (cfg_r.stream || last_group) && !last_strip;
 
@@ -554,7 +555,7 @@ module pnp_seq_tiler
   assign o_task_valid  = state_r inside {T_TASK, T_STASK};
 
 `ifndef SYNTHESIS
-  // Queue handshakes
+  // Check queue handshakes
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear || i_stop)
                    o_load_valid && !i_load_ready |=> o_load_valid && $stable(
       o_load
@@ -569,11 +570,11 @@ module pnp_seq_tiler
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_task_valid |-> o_task.tiles != 0);
 
-  // Depthwise layers never take the streaming states
+  // Check depthwise never streams
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_busy && cfg_r.stream |-> cfg_r.mode != MODE_DW);
 
-  // KEEP reaches the tiler only with the streaming order
+  // Check KEEP only streams
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy && cfg_r.keep |-> cfg_r.stream);
 `endif
 
