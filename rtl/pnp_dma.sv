@@ -204,7 +204,7 @@ module pnp_dma
   logic  read_done_valid_r;
   slot_e read_done_slot_r;
 
-  // Task intake; an abort admits no new task
+  // Take tasks unless aborting
   assign o_load_ready = ld_walk_ready && !i_abort;
   assign load_take = i_load_valid && o_load_ready;
   assign o_store_ready = st_walk_ready && wr_task_room && !i_abort;
@@ -435,7 +435,7 @@ module pnp_dma
       .o_idle(wr_idle)
   );
 
-  // Scratchpad ports: client 0 is the load path, client 1 the store path
+  // Scratchpad ports
   pnp_dma_spr u_spr (
       .i_clk(i_clk),
       .i_rst_n(rst_n),
@@ -491,7 +491,7 @@ module pnp_dma
   assign o_store_read_done_valid = read_done_valid_r;
   assign o_store_read_done_slot = read_done_slot_r;
 
-  // Errors: one queue in arrival order, one report a cycle
+  // Error queue
   logic err_empty;
   err_t err_out;
 

@@ -30,7 +30,7 @@ module pnp_dma_errq
   logic [PW-1:0] wr_second;
   logic [PW-1:0] wr_slot;
 
-  // Arrival order; in one cycle the read error goes first
+  // Keep arrival order, with a read error first in a shared cycle
   assign pushes = 2'(i_rd_valid) + 2'(i_wr_valid);
   assign wr_second = wr_ptr_r + 1'b1;
   assign wr_slot = i_rd_valid ? wr_second : wr_ptr_r;

@@ -64,8 +64,9 @@ module pnp_dma_ldalign
     chunk_t chunk;
   } token_t;
 
-  // Source beats: one held beat per source, so that a row can take two
-  // beats in its first chunk without a cycle of its own
+  // Source beats
+  // Each source holds one beat, so that a row can take two beats in its first chunk
+  // without a cycle of its own.
   logic [SOURCES-1:0] src_valid;
   logic [SOURCES-1:0][AXI_DW-1:0] src_data;
   logic [SOURCES-1:0] src_pop;
@@ -79,7 +80,7 @@ module pnp_dma_ldalign
   logic [AXI_DW-1:0] last_beat_r;
   logic [AXI_DW-1:0] high_r;
 
-  // Row in hand, with its task and its beat range
+  // Row in hand
   typedef struct packed {
     logic skip;
     logic last;
@@ -153,8 +154,7 @@ module pnp_dma_ldalign
   logic [AXI_DW-1:0] shifted;
   logic [AXI_DW-1:0] padded;
 
-  // Take the next row and its task when the row in hand leaves. Its
-  // scratchpad row follows from the task, and its beat range from its shift.
+  // Take the next row
   assign row_load   = i_row_valid && (!row_valid_r || row_pop);
   assign o_row_pop  = row_load;
   assign o_task_pop = row_load && i_row.last;
@@ -207,7 +207,7 @@ module pnp_dma_ldalign
     end
   end
 
-  // Present the two oldest beats of the row's source
+  // Present the source's two beats
   assign src_valid = {i_src_valid, i_beat_valid};
   assign src_data = {i_src_data, i_beat_data};
   assign source = task_r.spad_src;
@@ -216,7 +216,7 @@ module pnp_dma_ldalign
   assign first_beat = hold_valid_r[source] ? hold_r[source] : src_data[source];
   assign second_beat = src_data[source];
 
-  // Stage A: drop the gap beats of a joining row, then one chunk a cycle
+  // Stage A, chunks
   assign chunk_next = chunk_r + 1'b1;
   assign discard = (row_r.gap != '0) && !gap_done_r;
   assign real_low = row_r.has_data && (chunk_r >= row_r.real_first) && (chunk_r <= row_r.real_last);
@@ -244,8 +244,8 @@ module pnp_dma_ldalign
   assign row_pop = a_chunk && row_end;
   assign unit_first = UNIT_W'({chunk_r, 2'b00});
 
-  // Chunk c is built from elements c and c + 1; element c of a later chunk
-  // is the high beat of the chunk before
+  // Build chunk c from elements c and c + 1
+  // Element c of a later chunk is the high beat of the chunk before.
   always_comb begin
     if (chunk_r != '0) begin
       a_low = high_r;
@@ -303,8 +303,7 @@ module pnp_dma_ldalign
     end
   end
 
-  // Keep the high beat for the next chunk, and the last beat with data for a
-  // row that starts in it
+  // Keep carried-over beats
   always_ff @(posedge i_clk) begin
     if (a_chunk) begin
       high_r <= a_high;
@@ -316,7 +315,7 @@ module pnp_dma_ldalign
     end
   end
 
-  // Take beats from the hold first; refill the hold from an idle source
+  // Take held beats first
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
       if (a_go && (source == 1'(s)) && (take_count != 2'd0)) begin
@@ -352,7 +351,7 @@ module pnp_dma_ldalign
   assign o_beat_pop = src_pop[0];
   assign o_src_pop = src_pop[1];
 
-  // Stage B: shift the two-beat window and insert padding
+  // Stage B, shift and pad
   assign b_to_c = b_r.emit || b_r.task_last;
   assign b_go = b_valid_r && (!b_to_c || !c_full);
   assign b_free = !b_valid_r || b_go;
@@ -380,8 +379,8 @@ module pnp_dma_ldalign
     end
   end
 
-  // Stage C: write the chunk. A write is decided on entry and then held, so a
-  // request that waits for its grant never changes.
+  // Stage C, write the chunk
+  // A write is decided on entry and held, so a request that waits for its grant never changes.
   assign b_dropped = i_abort || (i_drop_valid && age_ge(
       b_r.desc_idx, i_drop_idx, i_cons_idx, i_ring_mask
   ));
@@ -426,7 +425,7 @@ module pnp_dma_ldalign
   assign o_pbw_addr = c_r.chunk.lin_addr[PBUF_AW-1:0];
   assign o_pbw_data = c_r.data;
 
-  // Completion after the last write of a task
+  // Complete after the last write
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       done_valid_r <= 1'b0;

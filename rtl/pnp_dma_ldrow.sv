@@ -71,7 +71,7 @@ module pnp_dma_ldrow
   logic task_full;
   logic task_empty;
 
-  // Burst that the last row with data left open
+  // Open burst state
   logic chain_open_r;
   logic burst_open_r;
   beat_addr_t chain_last_r;
@@ -124,7 +124,7 @@ module pnp_dma_ldrow
 
   elems_t cols;
 
-  // Stage 1: columns inside the image
+  // Stage 1, image columns
   assign linear = (i_row.work.kind == TASK_LOAD_WGT) || (i_row.work.kind == TASK_LOAD_PAR);
   assign x0 = linear ? '0 : i_row.work.x0;
   assign col_lo = x0[DIM_W] ? (DIM_W + 1)'(-x0) : '0;
@@ -170,7 +170,7 @@ module pnp_dma_ldrow
     end
   end
 
-  // Stage 2: beat range of the row
+  // Stage 2, beat range
   assign dropped = i_abort || (i_drop_valid && age_ge(
       s1_r.work.desc_idx, i_drop_idx, i_cons_idx, i_ring_mask
   ));
@@ -244,13 +244,15 @@ module pnp_dma_ldrow
     end
   end
 
-  // Stage 3: burst sharing. A row leaves only once the next row is known, so
-  // that it can say whether that row joins its burst.
+  // Stage 3, burst sharing
+  // A row leaves only once the next row is known, so that it can tell whether that row
+  // joins its burst.
   assign s2_axi   = s2_align_r.has_data && !s2_burst_r.spad_src;
   assign s3_axi   = s3_align_r.has_data && !s3_burst_r.spad_src;
 
-  // Burst sharing after the stage 3 row. The chain stays open while a later
-  // row may still join; the generator's burst is open while it can grow.
+  // Sharing after the stage 3 row
+  // The chain stays open while a later row may still join, and the generator's burst
+  // while it can grow.
   assign s3_reads = s3_axi && (s3_burst_r.beats != '0);
 
   always_comb begin
@@ -268,7 +270,7 @@ module pnp_dma_ldrow
     end
   end
 
-  // Whether the stage 2 row joins the chain left open before it
+  // Join the stage 2 row
   assign base_open = s3_valid_r ? after_open : chain_open_r;
   assign base_last = s3_valid_r ? after_last : chain_last_r;
   assign distance = s2_burst_r.beat[BLOCK_BEATS_W-1:0] - base_last[BLOCK_BEATS_W-1:0];
@@ -283,7 +285,7 @@ module pnp_dma_ldrow
   assign read_beats = s2_burst_r.beats - ELEMS_W'(shared);
   assign read_low = s2_burst_r.beat[BLOCK_BEATS_W-1:0] + BLOCK_BEATS_W'(shared);
 
-  // The chain closes after the stage 3 row unless a later row can still join
+  // Close the chain
   assign s3_close = !after_open || (s2_valid_r && s2_axi && !joins);
   assign s3_marker = !s3_reads && burst_open_r && s3_close;
   assign s3_burst_push = s3_reads || (s3_align_r.has_data && s3_burst_r.spad_src) || s3_marker;
@@ -339,7 +341,7 @@ module pnp_dma_ldrow
     end
   end
 
-  // The first row of a task also queues the task's constants
+  // Queue task constants
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       first_r <= 1'b1;

@@ -3,11 +3,11 @@
 package pnp_dma_pkg;
   import pnp_pkg::*;
 
-  // Byte offset inside a beat, and the 4 KiB page of a burst
+  // Beat offset and page widths
   localparam int unsigned OFFSET_W = $clog2(AXI_SW);
   localparam int unsigned PAGE_W = 12;
 
-  // Byte counts and beat indices inside one row
+  // Row byte and beat widths
   localparam int unsigned BYTE_W = 22;
   localparam int unsigned UNIT_W = 19;
   localparam int unsigned ELEMS_W = 18;
@@ -19,7 +19,7 @@ package pnp_dma_pkg;
   typedef logic [ELEMS_W-1:0] elems_t;
   typedef logic [TAG_W-1:0] tag_t;
 
-  // One row of a task, from the walker
+  // Walker row
   typedef struct packed {
     dma_task_t work;
     tag_t tag;
@@ -30,7 +30,7 @@ package pnp_dma_pkg;
     logic last;
   } row_t;
 
-  // Beat address, and the rows that one read burst may serve
+  // Beat address and burst sharing
   localparam int unsigned BEAT_AW = AXI_AW - OFFSET_W;
   localparam int unsigned BLOCK_BEATS_W = 4;
   localparam int unsigned GAP_BEATS = 2;
@@ -38,8 +38,8 @@ package pnp_dma_pkg;
 
   typedef logic [BEAT_AW-1:0] beat_addr_t;
 
-  // Row of a load, as the burst generator sees it. A joining row continues
-  // the open burst; a marker carries no beats and closes the open burst.
+  // Load row for the burst generator
+  // A joining row continues the open burst. A marker carries no beats and closes it.
   typedef struct packed {
     beat_addr_t beat;
     elems_t beats;
@@ -50,7 +50,7 @@ package pnp_dma_pkg;
     logic marker;
   } ld_burst_row_t;
 
-  // Load task constants for the realigner
+  // Realigner load task
   typedef struct packed {
     task_kind_e kind;
     logic spad_src;
@@ -67,9 +67,9 @@ package pnp_dma_pkg;
     logic [7:0] pad_byte;
   } ld_align_task_t;
 
-  // Row of a load, as the realigner queues it. A row that shares a burst with
-  // the row before drops gap beats first, or takes its first beat from that
-  // row (reuse).
+  // Load row for the realigner
+  // A row that shares a burst with the row before drops gap beats first, or takes its
+  // first beat from that row (reuse).
   typedef struct packed {
     logic skip;
     logic plane_last;
@@ -80,15 +80,15 @@ package pnp_dma_pkg;
     logic [OFFSET_W-1:0] shift;
   } ld_align_row_t;
 
-  // Row of a store for the scratchpad reader
+  // Store row for the reader
   typedef struct packed {
     spad_addr_t sp_row;
     elems_t chunks;
     elems_t row_words;
   } st_read_row_t;
 
-  // Row of a store for the realigner. Element e holds source chunk e - 1
-  // and, above zero, emits destination beat e - 1.
+  // Store row for the realigner
+  // Element e holds source chunk e - 1 and, above zero, emits destination beat e - 1.
   typedef struct packed {
     logic skip;
     logic spad_dst;
@@ -103,7 +103,7 @@ package pnp_dma_pkg;
     elems_t chunks;
   } st_align_row_t;
 
-  // Staged write burst, or the end marker of a store task
+  // Staged burst or task marker
   typedef struct packed {
     logic marker;
     logic [2:0] slot;

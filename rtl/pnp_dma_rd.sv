@@ -1,4 +1,4 @@
-// DMA read engine: bursts, read slots and retirement
+// DMA read engine
 
 // verilator lint_off PINCONNECTEMPTY
 // Queue status outputs that a queue's user does not need are left open
@@ -58,12 +58,12 @@ module pnp_dma_rd
     logic last;
   } rbeat_t;
 
-  // Descriptor fetch request, sampled a cycle ahead
+  // Descriptor fetch request
   logic fetch_seen_r;
   addr_t fetch_addr_r;
   idx_t fetch_idx_r;
 
-  // Burst generator: the row in hand
+  // Row in hand
   logic row_active_r;
   beat_addr_t row_beat_r;
   elems_t row_left_r;
@@ -73,13 +73,13 @@ module pnp_dma_rd
   logic row_close_r;
   logic row_marker_r;
 
-  // Burst that later rows may still join
+  // Open burst
   logic open_r;
   beat_addr_t open_beat_r;
   logic [BEAT_W-1:0] open_end_r;
   idx_t open_idx_r;
 
-  // Closed burst waiting for a slot
+  // Closed burst
   logic burst_valid_r;
   beat_addr_t burst_beat_r;
   logic [BEAT_W-1:0] burst_len_r;
@@ -95,7 +95,7 @@ module pnp_dma_rd
   logic spr_valid_r;
   spad_addr_t [1:0] spr_addr_r;
 
-  // Read slots, allocated and retired in issue order
+  // Read slots
   logic [SLOT_W:0] alloc_r;
   logic [SLOT_W:0] retire_r;
   logic [BEAT_W-1:0] slot_len_r[RD_SLOTS];
@@ -175,8 +175,8 @@ module pnp_dma_rd
     fetch_idx_r  <= i_fetch_idx;
   end
 
-  // Cut the row in hand at the 512-byte block end. A joining row's first
-  // piece extends the open burst; a marker only closes it.
+  // Cut rows at 512-byte block ends
+  // A joining row's first piece extends the open burst, and a marker only closes it.
   assign piece_room = (BEAT_W + 1)'(BURST_MAX) - (BEAT_W + 1)'(row_beat_r[BEAT_W-1:0]);
   assign piece_beats = (row_left_r < ELEMS_W'(piece_room)) ? row_left_r : ELEMS_W'(piece_room);
   assign piece_end = row_beat_r[BEAT_W-1:0] + BEAT_W'(piece_beats - 1'b1);
@@ -189,7 +189,7 @@ module pnp_dma_rd
   assign row_done = (axi_step && (row_marker_r || row_finish)) ||
       (issue_spad && (row_left_r == ELEMS_W'(1)));
 
-  // Pick the next burst: fetches first
+  // Pick bursts, fetches first
   assign o_fetch_ready = !i_abort && slot_free && !ar_valid_r && fetch_seen_r;
   assign take_fetch = i_fetch_valid && o_fetch_ready;
   assign issue_spad = !take_fetch && row_active_r && row_spad_r && (!spr_valid_r || i_spr_ready);
@@ -295,7 +295,7 @@ module pnp_dma_rd
     end
   end
 
-  // Scratchpad source reads, one beat of two words a cycle
+  // Read scratchpad sources
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       spr_valid_r <= 1'b0;
@@ -355,7 +355,7 @@ module pnp_dma_rd
     end
   end
 
-  // Error of a burst, reported with its last beat
+  // Report errors on last beats
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_valid_r <= 1'b0;
@@ -376,7 +376,7 @@ module pnp_dma_rd
     end
   end
 
-  // Read buffer: 16 slots of 16 beats
+  // Read buffer
   pnp_ram_2p #(
       .DEPTH(RD_SLOTS * BURST_MAX),
       .WIDTH(AXI_DW)
@@ -390,7 +390,7 @@ module pnp_dma_rd
       .i_wdata(i_axi_rdata)
   );
 
-  // Retire beats in issue order, with room kept in the output queue
+  // Retire beats in issue order
   assign beat_ready = (in_flight != '0) &&
       (slot_phantom_r[retire_slot] || (slot_rcvd_r[retire_slot] > (BEAT_W + 1)'(retire_beat_r)));
   assign ram_rd = beat_ready && ((out_count + ($bits(
@@ -442,7 +442,7 @@ module pnp_dma_rd
       .o_count(out_count)
   );
 
-  // Fetch beats leave at once; load beats wait for the realigner
+  // Deliver fetch and load beats
   assign out_pop = !out_empty && (out_head.fetch || i_beat_pop);
   assign o_beat_valid = !out_empty && !out_head.fetch;
   assign o_beat_data = out_head.data;
@@ -479,7 +479,7 @@ module pnp_dma_rd
   assign o_idle = !row_active_r && !open_r && !burst_valid_r && (in_flight == '0) && out_empty &&
       !ar_valid_r && !spr_valid_r && !ram_rd_pending_r;
 
-  // A beat arrives only for a slot in flight, never past its length
+  // Check beats against slots
   logic [SLOT_W-1:0] rid_age;
   assign rid_age = SLOT_W'(i_axi_rid) - retire_slot;
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fire |->

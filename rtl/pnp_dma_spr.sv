@@ -44,7 +44,7 @@ module pnp_dma_spr
   logic [1:0][1:0] word_push;
   spad_word_t [1:0][1:0] word_head;
 
-  // Hold a partly granted request with its owner; otherwise alternate
+  // Hold partial grants, else alternate
   assign eligible = i_valid & ~en_full;
 
   always_comb begin
@@ -87,7 +87,7 @@ module pnp_dma_spr
   assign o_spr_valid = present;
   assign o_spr_addr  = i_addr[sel];
 
-  // Tag each granted word with its client until the data returns
+  // Tag granted words by client
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tag_valid_r  <= '0;
@@ -100,7 +100,7 @@ module pnp_dma_spr
     end
   end
 
-  // Per client: word enables of each request, and the returned words
+  // Client enables and returned words
   for (genvar c = 0; c < 2; c++) begin : g_client
     pnp_fifo #(
         .WIDTH(2),

@@ -26,7 +26,7 @@ module pnp_dma_spw
   logic [1:0] present;
   logic all_done;
 
-  // Hold a partly granted request with its owner; otherwise alternate
+  // Hold partial grants, else alternate
   always_comb begin
     if (lock_r) begin
       sel = owner_r;

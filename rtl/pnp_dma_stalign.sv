@@ -104,7 +104,7 @@ module pnp_dma_stalign
   logic [2:0] stage_slot;
   logic [1:0] word_en;
 
-  // Stage A: one destination beat a cycle
+  // Stage A, destination beats
   assign elem_real = !i_row.skip && (elem_r != '0) && ((elem_r - 1'b1) < i_row.chunks);
   assign row_end = i_row.skip || (elem_r == i_row.elems);
   assign a_go = i_row_valid && (!elem_real || i_src_valid) && b_free;
@@ -113,7 +113,7 @@ module pnp_dma_stalign
   assign beat_index = elem_r - 1'b1;
   assign beat_addr = i_row.dst[AXI_AW-1:OFFSET_W] + (AXI_AW - OFFSET_W)'(beat_index);
 
-  // Bytes of the row still due from this beat on
+  // Bytes still due
   assign remaining = (BYTE_W + 2)'(i_row.length) + (BYTE_W + 2)'(i_row.dst[OFFSET_W-1:0]) -
       (BYTE_W + 2)'({beat_index, OFFSET_W'(0)});
 
@@ -142,7 +142,7 @@ module pnp_dma_stalign
     end
   end
 
-  // Read completion once the last source chunk of a store is taken
+  // Complete the source read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_done_valid_r <= 1'b0;
@@ -157,7 +157,7 @@ module pnp_dma_stalign
     end
   end
 
-  // Stage B: shift and strobes
+  // Stage B, shift and strobes
   assign b_go = b_valid_r && (!(b_r.emit || b_r.task_last) || !c_full);
   assign b_free = !b_valid_r || b_go;
   assign shifted = window(b_r.data, prev_r, b_r.shift);
@@ -189,7 +189,7 @@ module pnp_dma_stalign
     end
   end
 
-  // Stage C: stage the beat, then queue the burst and the task marker
+  // Stage C, stage and queue
   assign need_stage = c_valid && c_r.emit && !c_r.spad_dst && !c_staged_r;
   assign need_spw = c_valid && c_r.write && c_r.spad_dst && !c_spw_done_r;
   assign need_aw = c_valid && c_r.emit && !c_r.spad_dst && c_r.burst_last && !c_aw_done_r;
@@ -278,7 +278,7 @@ module pnp_dma_stalign
   end
   assign o_aw_push = aw_now || marker_now;
 
-  // Whole words into the scratchpad
+  // Write whole words
   assign word_en[0] = |c_r.strb[AXI_SW/2-1:0];
   assign word_en[1] = |c_r.strb[AXI_SW-1:AXI_SW/2];
   assign o_spw_valid = need_spw;

@@ -1,4 +1,4 @@
-// DMA store row split and scratchpad reader
+// DMA store row split
 
 // verilator lint_off PINCONNECTEMPTY
 // Queue status outputs that a queue's user does not need are left open
@@ -80,7 +80,7 @@ module pnp_dma_strow
 
   elems_t cols;
 
-  // Stage 1: sizes of the row
+  // Stage 1, row sizes
   assign cols = ELEMS_W'(i_row.work.cols);
 
   always_comb begin
@@ -102,7 +102,7 @@ module pnp_dma_strow
     end
   end
 
-  // Stage 2: destination beats
+  // Stage 2, destination beats
   assign dropped = i_abort || (i_drop_valid && age_ge(
       s1_r.work.desc_idx, i_drop_idx, i_cons_idx, i_ring_mask
   ));
@@ -189,7 +189,7 @@ module pnp_dma_strow
       .o_count()
   );
 
-  // Read the source chunks of each row, two words a cycle
+  // Read source chunks
   assign rd_issue  = rd_active_r && (!spr_valid_r || i_spr_ready);
   assign read_take = !read_empty && (!rd_active_r || (rd_issue && (rd_left_r == ELEMS_W'(1))));
 

@@ -24,7 +24,7 @@ module pnp_dma_walk
     MUL_DONE = 2'd2
   } mul_state_e;
 
-  // Multiply stage: first-row address of the next task
+  // First-row address stage
   mul_state_e mul_state_r;
   dma_task_t mul_task_r;
   tag_t mul_tag_r;
@@ -72,12 +72,12 @@ module pnp_dma_walk
   assign take_task = i_task_valid && ((mul_state_r == MUL_IDLE) || start_walk);
   assign o_task_ready = (mul_state_r == MUL_IDLE) || start_walk;
 
-  // Pick the starting row; linear moves have none
+  // Pick the starting row
   assign y_start = ((i_task.kind == TASK_LOAD_WGT) || (i_task.kind == TASK_LOAD_PAR)) ?
       '0 : (DIM_W + 2)'(i_task.y0);
   assign y_magnitude = y_start[DIM_W+1] ? (DIM_W + 1)'(-y_start) : (DIM_W + 1)'(y_start);
 
-  // Serial multiply of the start row by the row pitch, one bit a cycle
+  // Multiply by the row pitch
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mul_state_r <= MUL_IDLE;

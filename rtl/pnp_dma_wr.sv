@@ -1,4 +1,4 @@
-// DMA write engine: write slots, AXI write channels and store completion
+// DMA write engine
 
 // verilator lint_off PINCONNECTEMPTY
 // Queue status outputs that a queue's user does not need are left open
@@ -235,7 +235,7 @@ module pnp_dma_wr
     end
   end
 
-  // Staging buffer: 8 slots of 16 beats with strobes
+  // Staging buffer
   pnp_ram_2p #(
       .DEPTH(WR_SLOTS * BURST_MAX),
       .WIDTH(AXI_DW + AXI_SW)
@@ -249,7 +249,7 @@ module pnp_dma_wr
       .i_wdata(i_stage_data)
   );
 
-  // Bursts whose address is accepted, in handshake order
+  // Queue accepted bursts
   assign wq_in.slot = aw_slot_r;
   assign wq_in.len  = aw_len_r;
 
@@ -269,7 +269,7 @@ module pnp_dma_wr
       .o_count()
   );
 
-  // Read staged beats ahead of the data channel
+  // Read staged beats ahead
   assign ram_rd = w_active_r && ((wout_count + ($bits(
       wout_count
   ))'(ram_rd_pending_r)) < ($bits(
@@ -345,7 +345,7 @@ module pnp_dma_wr
     end
   end
 
-  // Store tasks: done when every issued burst has its response
+  // Complete store tasks
   assign trk_head = trk_rd_r[TAG_W-1:0];
   assign trk_done = (trk_wr_r != trk_rd_r) && trk_all_r[trk_head] && (trk_open_r[trk_head] == '0);
   assign o_task_tag = trk_wr_r[TAG_W-1:0];
