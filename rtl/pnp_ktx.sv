@@ -93,12 +93,12 @@ module pnp_ktx
   logic fp_buffer;
   logic fp_ready;
 
-  // Take a request when the next staging slot is free
+  // Take requests into free slots
   assign rd_last = (rd_chunk_r == rd_chunks_r - chunk_t'(1));
   assign o_kreq_ready = !slot_busy_r[alloc_r] && (!rd_busy_r || rd_last);
   assign accept = i_kreq_valid && o_kreq_ready;
 
-  // Read the pair block two words a cycle
+  // Read the pair block
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       rd_busy_r <= 1'b0;
@@ -158,7 +158,7 @@ module pnp_ktx
   assign ret_last  = tag_last_r[WBUF_RD_LAT-1];
   assign ret_chunk = tag_chunk_r[WBUF_RD_LAT-1];
 
-  // Stage returned words into the slot
+  // Stage returned words
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < SLOTS_N; s++) begin
       for (int c = 0; c < RAW_CHUNKS; c++) begin
@@ -180,7 +180,7 @@ module pnp_ktx
     end
   end
 
-  // Track slots from request to the last group handed on
+  // Track slot lifetimes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       slot_busy_r  <= '0;
@@ -205,7 +205,7 @@ module pnp_ktx
     end
   end
 
-  // Reserve room for the sums of every accumulation that a pass closes
+  // Reserve weight sum room
   assign wsum_pop = o_wsum_valid && i_wsum_ready;
   assign sum_room = (pending_r < pending_t'(WSUM_DEPTH));
 
@@ -300,7 +300,7 @@ module pnp_ktx
       .o_busy      (sum_busy)
   );
 
-  // Idle once only a swap or a sum handshake can move anything
+  // Report idle
   assign o_idle = !rd_busy_r && !(|tag_live_r) && !(|(slot_busy_r & ~slot_ready_r)) && !set_busy
       && !sum_busy && (fp_empty || (fp_out_valid && !fp_ready));
 
@@ -341,15 +341,14 @@ module pnp_ktx
       o_wsum_buf
   ));
 
-  // A stride-2 F(2x2) request has tap 0, and its sum opens only at phase 0 and closes
-  // only at phase 3
+  // Check stride-2 taps and phases
   a_phase_tap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_kreq_valid && i_kreq.stride2 && (i_kreq.mode == MODE_WINO2) |-> (i_kreq.tap == '0)
       && (!i_kreq.sum_clear || (i_kreq.round == 2'd0))
       && (!i_kreq.sum_last || (i_kreq.round == 2'd3)));
 
-  // F(2x2) has no rounds, so a round there means a phase whose stride-2 flag was lost
+  // Check F(2x2) rounds
   a_wino2_round :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_kreq_valid && (i_kreq.mode == MODE_WINO2) && !i_kreq.stride2 |-> (i_kreq.round == '0));
@@ -364,7 +363,7 @@ module pnp_ktx
   logic phase_buffer_r;
   logic phase_kreq;
 
-  // Follow the phases of each block pair
+  // Track phases per pair
   assign phase_kreq = i_kreq.stride2 && (i_kreq.mode == MODE_WINO2);
 
   always_ff @(posedge i_clk) begin
@@ -387,8 +386,7 @@ module pnp_ktx
     end
   end
 
-  // The four phase passes of a pair come in order and read the same raw block, so
-  // their weight sums take each tap once
+  // Check the phase order
   a_phase_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       accept && (phase_kreq || phase_open_r) |-> (phase_kreq && (phase_open_r ?

@@ -11,7 +11,7 @@ module pnp_ktx_add #(
 
   localparam int unsigned LEVELS = $clog2(WIDTH);
 
-  // Combine generate and propagate over spans of 1, 2, 4 and so on
+  // Combine generate and propagate
   always_comb begin
     logic [WIDTH-1:0] half_sum;
     logic [WIDTH-1:0] generate_bits;

@@ -11,7 +11,7 @@ module pnp_ktx_csa #(
 
   localparam int unsigned ROUNDS = 2 * COUNT;
 
-  // Reduce three operands to two per full-adder row until two are left
+  // Reduce to two operands
   always_comb begin
     logic [WIDTH-1:0] level[COUNT];
     int count;

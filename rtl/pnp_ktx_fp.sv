@@ -32,7 +32,7 @@ module pnp_ktx_fp
 
   typedef logic [GROUP_W-1:0] group_t;
 
-  // Per-item settings that travel beside the lanes
+  // Item settings
   typedef struct packed {
     logic valid;
     logic half;
@@ -67,7 +67,7 @@ module pnp_ktx_fp
   opnd_t [FP_UNITS-1:0] lane_value;
   opnd_t [FP_UNITS-1:0] low_half_r;
 
-  // Walk the groups of a pass, each in two halves of 32 kernels
+  // Walk the groups in halves
   assign winograd = (i_pass.mode inside {MODE_WINO2, MODE_WINO4});
   always_comb begin
     if (i_pass.mode == MODE_WINO4) begin
@@ -96,7 +96,7 @@ module pnp_ktx_fp
     end
   end
 
-  // Find the position's row and column of the transform
+  // Locate the position
   always_comb begin
     position  = POS_W'(i_pass.round) * POS_W'(GROUPS) + POS_W'(group_r);
     row_index = '0;
@@ -138,8 +138,8 @@ module pnp_ktx_fp
     item.depthwise = (i_pass.mode == MODE_DW);
   end
 
-  // Pick each lane's nine values; direct modes place the one tap at g[0][0], and
-  // stride-2 passes force their padding taps to +0
+  // Pick each lane's nine values
+  // Direct modes place the one tap at g[0][0], and stride-2 passes force padding taps to +0.
   always_comb begin
     for (int u = 0; u < FP_UNITS; u++) begin
       kernel[u] = '0;
@@ -181,7 +181,7 @@ module pnp_ktx_fp
     end
   end
 
-  // Move every stage together; hold while the shadow set cannot take the group
+  // Advance all stages together
   assign advance = !(item_r[FP_STAGES].valid && item_r[FP_STAGES].half && !i_ready);
 
   always_ff @(posedge i_clk) begin
@@ -199,7 +199,7 @@ module pnp_ktx_fp
     end
   end
 
-  // Lanes at or beyond IN_C, and the off-diagonal lanes of a depthwise set, are +0
+  // Zero unused and off-diagonal lanes
   always_comb begin
     for (int u = 0; u < FP_UNITS; u++) begin
       int o;
@@ -224,7 +224,7 @@ module pnp_ktx_fp
     );
   end
 
-  // Keep output lanes 0 to 3 until lanes 4 to 7 of the same group arrive
+  // Hold the first half
   always_ff @(posedge i_clk) begin
     if (advance && item_r[FP_STAGES].valid && !item_r[FP_STAGES].half) begin
       low_half_r <= lane_value;
@@ -270,7 +270,7 @@ module pnp_ktx_fp
 
   logic phase_reads_ok;
 
-  // Check that a stride-2 pass reads only its phase's taps and +0 padding taps
+  // Check stride-2 tap reads
   always_comb begin
     phase_reads_ok = 1'b1;
     for (int t = 0; t < TAPS; t++) begin

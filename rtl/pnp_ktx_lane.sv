@@ -110,9 +110,9 @@ module pnp_ktx_lane
   opnd_t value_nxt;
   opnd_t value_r;
 
-  // Stage 1: each tap as a significand, a shift in units of 2^-24 and a sign, with the
-  // coefficient of the position folded in; special values and zeros decided here. The
-  // two low shift bits are applied here to take two levels off the next stage.
+  // Stage 1, decode the taps
+  // Fold the position's coefficient in and decide special values and zeros. The two low
+  // shift bits are applied here to take two levels off the next stage.
   always_comb begin
     logic pos_inf;
     logic neg_inf;
@@ -157,8 +157,8 @@ module pnp_ktx_lane
     end
   end
 
-  // Stage 2: the nine terms reduced to a sum and a carry word; a negative term is
-  // inverted here and the ones that complete its negation enter as a tenth operand
+  // Stage 2, carry-save reduction
+  // A negative term is inverted, and the ones that complete its negation enter as a tenth operand.
   always_comb begin
     logic [3:0] negatives;
     negatives = '0;
@@ -188,9 +188,9 @@ module pnp_ktx_lane
     end
   end
 
-  // Stage 3: resolve the sum and its negation side by side, then keep the magnitude.
-  // The negation is ~sum + ~carry + 2, the two ones entering as a carry-save constant
-  // and a carry in.
+  // Stage 3, resolve the magnitude
+  // The sum and its negation resolve side by side. The negation is ~sum + ~carry + 2, the
+  // two ones entering as a carry-save constant and a carry in.
   pnp_ktx_add #(
       .WIDTH(SUM_W)
   ) u_total (
@@ -220,7 +220,7 @@ module pnp_ktx_lane
     end
   end
 
-  // Stage 4: move the leading one to the top bit
+  // Stage 4, normalize
   always_comb begin
     lead = LZ_W'(MAG_W);
     for (int b = 0; b < MAG_W; b++) begin
@@ -363,8 +363,8 @@ module pnp_ktx_lane
     end
   end
 
-  // Rounds inside the quotient's last add, where pnp_fp_norm would add a full normalize
-  // Stage 7: round to nearest even and pack
+  // Stage 7, round to nearest even and pack
+  // Round inside the quotient's last add, where pnp_fp_norm would add a full normalize.
   pnp_ktx_add #(
       .WIDTH(QUOT_W)
   ) u_quot (

@@ -3,7 +3,7 @@
 package pnp_ktx_pkg;
   import pnp_pkg::*;
 
-  // Raw pair block as read from the weight buffer, two words a cycle
+  // Raw pair block
   localparam int unsigned TAPS = 9;
   localparam int unsigned KERNELS = LANES * LANES;
   localparam int unsigned CHUNK_BYTES = 2 * WBUF_WW / 8;
@@ -17,7 +17,7 @@ package pnp_ktx_pkg;
   typedef logic signed [TROW_W-1:0] trow_t;
   typedef trow_t [LANES-1:0][LANES-1:0][2:0] trows_t;
 
-  // FP16 datapath: half of the kernels of one position a cycle
+  // FP16 datapath
   localparam int unsigned FP_UNITS = KERNELS / 2;
   localparam int unsigned FP_STAGES = 7;
   localparam int unsigned FIX_W = 40;
@@ -31,7 +31,7 @@ package pnp_ktx_pkg;
   typedef logic [15:0] fp16_t;
   typedef fp16_t [TAPS-1:0] kernel16_t;
 
-  // One coefficient of a transform row: zero, or +-(1 << shift)
+  // Transform row coefficient
   typedef struct packed {
     logic nonzero;
     logic negative;
@@ -40,7 +40,7 @@ package pnp_ktx_pkg;
 
   typedef coef_t [2:0] coef_row_t;
 
-  // Coefficient of one tap in one position: zero, or +-(1 << shift) up to 16
+  // Tap coefficient per position
   typedef struct packed {
     logic nonzero;
     logic negative;
@@ -56,7 +56,7 @@ package pnp_ktx_pkg;
     logic sixth;
   } trow_fp_t;
 
-  // Settings of one pass that the set builders and the sums need
+  // Pass settings
   typedef struct packed {
     mode_e mode;
     logic fp16;
@@ -69,7 +69,7 @@ package pnp_ktx_pkg;
     logic buffer;
   } pass_t;
 
-  // Read cycles of one pair block
+  // Pair block read cycles
   function automatic logic [CHUNK_W-1:0] block_chunks(input mode_e mode, input logic fp16);
     case (mode)
       MODE_CONV1, MODE_MATMUL: return fp16 ? CHUNK_W'(2) : CHUNK_W'(1);
@@ -99,7 +99,8 @@ package pnp_ktx_pkg;
     return r;
   endfunction
 
-  // Row of G (F(2x2)) or of G' (F(4x4)) in integer form; direct modes use row 0 of F(2x2)
+  // Rows of G and G' in integer form
+  // Direct modes use row 0 of F(2x2).
   function automatic trow_fp_t transform_row(input mode_e mode, input logic [2:0] index);
     if (mode == MODE_WINO4) begin
       case (index)
@@ -133,12 +134,12 @@ package pnp_ktx_pkg;
     endcase
   endfunction
 
-  // Raw tap t of a stride-2 kernel that holds a padding tap in the given phase
+  // Padding taps of a phase
   function automatic logic padding_tap(input logic [1:0] phase, input int t);
     return (phase[1] && (t / 3 == 2)) || (phase[0] && (t % 3 == 2));
   endfunction
 
-  // Raw tap t lies in the given phase
+  // Taps of a phase
   function automatic logic phase_tap(input logic [1:0] phase, input int t);
     return ((t / 3) % 2 == int'(phase[1])) && ((t % 3) % 2 == int'(phase[0]));
   endfunction

@@ -92,7 +92,7 @@ module pnp_ktx_set
   logic full_r;
   logic held_r;
 
-  // Step through the groups of a pass, one a cycle
+  // Step through the groups
   assign winograd = (i_pass.mode == MODE_WINO2);
   assign pass_last_group = winograd ? (group_r == LAST_GROUP) : 1'b1;
   assign issue = i_pass_valid && s1_ready && ((group_r != '0) || !i_pass.sum_last || i_sum_room);
@@ -100,7 +100,7 @@ module pnp_ktx_set
   assign o_pass_done = issue && pass_last_group;
   assign row = group_r[3:2];
 
-  // Flag stride-2 groups whose row or column meets only padding taps
+  // Flag padding-only groups
   assign padding_group = i_pass.stride2 && ((i_pass.round[1] && (row == 2'd3))
       || (i_pass.round[0] && (group_r[1:0] == 2'd3)));
 
@@ -112,7 +112,7 @@ module pnp_ktx_set
     end
   end
 
-  // Stage 1: one row of (2G)g per kernel, or the selected tap
+  // Stage 1, rows of (2G)g
   always_comb begin
     for (int o = 0; o < LANES; o++) begin
       for (int i = 0; i < LANES; i++) begin
@@ -206,7 +206,7 @@ module pnp_ktx_set
 
   assign s1_ready = !s1_valid_r || s2_ready;
 
-  // Stage 2: finish U = ((2G)g)(2G)^T for the group column
+  // Stage 2, finish U
   always_comb begin
     for (int o = 0; o < LANES; o++) begin
       for (int i = 0; i < LANES; i++) begin
@@ -274,8 +274,9 @@ module pnp_ktx_set
     end
   end
 
-  // Write the shadow set; the array copies it the cycle before i_swapped. An FP16
-  // group is written only outside a swap, so its builder's stall depends on registers.
+  // Write the shadow set
+  // The array copies it the cycle before i_swapped. An FP16 group is written only outside
+  // a swap, so that its builder's stall depends on registers alone.
   assign writable = (!full_r && !held_r) || i_swapped;
   assign write = s2_valid_r && writable;
   assign s2_ready = !s2_valid_r || writable;
@@ -296,7 +297,7 @@ module pnp_ktx_set
     end
   end
 
-  // Pick the INT8 or the FP16 write; passes of the two formats never overlap
+  // Pick the write's format
   always_comb begin
     if (i_fp_valid) begin
       o_wset_valid = fp_write;
@@ -313,7 +314,7 @@ module pnp_ktx_set
 
   assign o_kset_full = full_r;
 
-  // Hand the summing group to the weight sums as it is written; an FP16 pass adds zero
+  // Feed the weight sums
   always_comb begin
     if (i_fp_valid) begin
       o_sum_valid = fp_write && i_fp_last;
@@ -365,7 +366,7 @@ module pnp_ktx_set
   logic phase_in_range;
   logic phase_zero;
 
-  // Check the stride-2 weight range and the zeros of padding rows and columns
+  // Check stride-2 weights
   always_comb begin
     phase_in_range = 1'b1;
     phase_zero = 1'b1;

@@ -48,7 +48,8 @@ module pnp_ktx_sum
   logic push;
   logic pop;
 
-  // Stage A: fold the eight input lanes to two partial sums; FP16 sets add zero
+  // Stage A, fold the lanes
+  // FP16 sets add zero.
   always_comb begin
     for (int o = 0; o < LANES; o++) begin
       for (int half = 0; half < 2; half++) begin
@@ -79,7 +80,7 @@ module pnp_ktx_sum
     end
   end
 
-  // Stage B: add the pass to the running sums
+  // Stage B, running sums
   always_comb begin
     for (int o = 0; o < LANES; o++) begin
       pass_sum_t pass_sum;
@@ -88,9 +89,8 @@ module pnp_ktx_sum
     end
   end
 
-  // Clear the running sums as the first pass of a sum enters stage A, which keeps the
-  // clear's wide fan-out off the adders. A sum cut short by a clear is dropped, as
-  // before.
+  // Clear the running sums as a sum's first pass enters stage A, to keep the clear's wide
+  // fan-out off the adders. A sum cut short by a clear is dropped.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       acc_r <= '0;
@@ -101,7 +101,7 @@ module pnp_ktx_sum
     end
   end
 
-  // Queue finished sums until post-processing takes them
+  // Queue finished sums
   assign push = a_valid_r && a_sum_last_r;
   assign pop = o_wsum_valid && i_wsum_ready;
 
