@@ -18,7 +18,7 @@ module pnp_ram_1p #(
   localparam int unsigned MACRO_MIN_BITS = 4096;
   localparam bit MAPPED = DEPTH * WIDTH > MACRO_MIN_BITS;
 
-  // Macro kinds: one port, no write mask
+  // Single-port macro kinds
   localparam int unsigned KIND_256X128 = 0;
   localparam int unsigned KIND_256X256 = 1;
   localparam int unsigned KIND_64X256 = 2;
@@ -101,7 +101,7 @@ module pnp_ram_1p #(
       logic [ROW_W-1:0] row;
       logic [ROW_W-1:0] read_row_r;
 
-      // Split the address into macro row and word
+      // Split the address
       assign macro_addr = i_addr[MACRO_AW-1:0];
       assign row = i_addr[AW-1:MACRO_AW];
 
@@ -111,7 +111,7 @@ module pnp_ram_1p #(
         row_en[row] = i_en;
       end
 
-      // Remember the row of the last read for the output select
+      // Hold the read row
       always_ff @(posedge i_clk) begin
         if (i_en && !i_we) begin
           read_row_r <= row;
@@ -120,7 +120,7 @@ module pnp_ram_1p #(
 
       assign o_rdata = rdata_tiled[read_row_r][WIDTH-1:0];
 
-      // Row known whenever the RAM is enabled
+      // Check known commands
       assert property (@(posedge i_clk) i_en |-> !$isunknown({i_we, row}))
       else $error("pnp_ram_1p: unknown command at an enabled macro row");
     end else begin : g_one_row
@@ -172,12 +172,12 @@ module pnp_ram_1p #(
       end
     end
 
-    // Macro row select
+    // Check one row enabled
     assert property (@(posedge i_clk) $onehot0(row_en))
     else $error("pnp_ram_1p: more than one macro row enabled");
 `endif
   end else begin : g_model
-    // Behavioural model: read data one cycle after the enable
+    // Behavioural model
     logic [WIDTH-1:0] mem_r[DEPTH];
 
     always_ff @(posedge i_clk) begin

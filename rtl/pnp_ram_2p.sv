@@ -19,7 +19,7 @@ module pnp_ram_2p #(
   localparam int unsigned MACRO_MIN_BITS = 4096;
   localparam bit MAPPED = DEPTH * WIDTH > MACRO_MIN_BITS;
 
-  // Macro kinds: one read and one write port
+  // Two-port macro kinds
   localparam int unsigned KIND_64X64 = 0;
   localparam int unsigned KIND_128X64 = 1;
   localparam int unsigned KINDS = 2;
@@ -99,13 +99,13 @@ module pnp_ram_2p #(
       logic [ROW_W-1:0] write_row;
       logic [ROW_W-1:0] read_row_r;
 
-      // Split both addresses into macro row and word
+      // Split the addresses
       assign macro_raddr = i_raddr[MACRO_AW-1:0];
       assign macro_waddr = i_waddr[MACRO_AW-1:0];
       assign read_row = i_raddr[AW-1:MACRO_AW];
       assign write_row = i_waddr[AW-1:MACRO_AW];
 
-      // Enable one macro row per port
+      // Enable macro rows per port
       always_comb begin
         row_re = '0;
         row_we = '0;
@@ -113,7 +113,7 @@ module pnp_ram_2p #(
         row_we[write_row] = i_we;
       end
 
-      // Remember the row of the last read for the output select
+      // Hold the read row
       always_ff @(posedge i_clk) begin
         if (i_re) begin
           read_row_r <= read_row;
@@ -122,7 +122,7 @@ module pnp_ram_2p #(
 
       assign o_rdata = rdata_tiled[read_row_r][WIDTH-1:0];
 
-      // Rows known whenever a port is enabled
+      // Check known rows
       assert property (@(posedge i_clk) i_re |-> !$isunknown(read_row))
       else $error("pnp_ram_2p: unknown read row");
       assert property (@(posedge i_clk) i_we |-> !$isunknown(write_row))
@@ -135,7 +135,7 @@ module pnp_ram_2p #(
       assign o_rdata = rdata_tiled[0][WIDTH-1:0];
     end
 
-    // Tile in depth and width, every bit written
+    // Tile in depth and width
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
         if (KIND == KIND_128X64) begin : g_128x64
@@ -166,7 +166,7 @@ module pnp_ram_2p #(
       end
     end
 
-    // Macro row select
+    // Check one row per port
     assert property (@(posedge i_clk) $onehot0(row_re) && $onehot0(row_we))
     else $error("pnp_ram_2p: more than one macro row enabled on a port");
 `endif

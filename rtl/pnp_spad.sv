@@ -58,7 +58,7 @@ module pnp_spad
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [SPAD_LINE_AW-1:0] line_t;
 
-  // Lanes that write, in lane order
+  // Writing lanes
   function automatic logic [REQS-1:0] writer_lanes();
     logic [REQS-1:0] lanes;
     lanes = '0;
@@ -92,7 +92,7 @@ module pnp_spad
   logic [REQS-1:0] ret_valid;
   spad_word_t [REQS-1:0] ret_data;
 
-  // Gather the requesters into one lane vector
+  // Gather requester lanes
   always_comb begin
     req_valid = '0;
     req_addr  = '0;
@@ -136,7 +136,7 @@ module pnp_spad
       .o_gnt  (gnt)
   );
 
-  // Build one command per bank from its granted lane
+  // Build bank commands
   always_comb begin
     for (int b = 0; b < SPAD_BANKS; b++) begin
       bank_line_nxt[b]  = '0;
@@ -185,7 +185,7 @@ module pnp_spad
     );
   end
 
-  // Carry each granted read to its lane
+  // Return reads to lanes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ret_valid_r <= '0;
@@ -211,7 +211,7 @@ module pnp_spad
     end
   end
 
-  // Split grants and read data back to the requesters
+  // Return grants and data
   always_comb begin
     for (int l = 0; l < ITX_PORTS; l++) begin
       o_itx_gnt[l] = gnt[l];

@@ -109,7 +109,7 @@ module pnp_spad_arb
     end
   end
 
-  // Grant a lane that no better lane meets at its bank
+  // Grant unbeaten lanes
   always_comb begin
     for (int l = 0; l < REQS; l++) begin
       o_gnt[l] = i_valid[l] && !aged_blocked[l] && !(|blocked_by[l]);
@@ -124,7 +124,7 @@ module pnp_spad_arb
     end
   end
 
-  // Pick each pair's order for the next cycle
+  // Order pairs for next cycle
   always_comb begin
     for (int l = 0; l < REQS; l++) begin
       for (int m = 0; m < REQS; m++) begin

@@ -21,7 +21,7 @@ module pnp_spad_pbuf
   pbuf_addr_t rd_addr_r;
   logic rd_out_valid_r;
 
-  // Register the read request to meet the fixed latency
+  // Register the read request
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_valid_r <= 1'b0;

@@ -47,7 +47,7 @@ module pnp_spad_wbuf
   logic [WBUF_RD_LAT-1:0] rd_half_r;
   logic [WBUF_RD_LAT-1:0] rd_odd_r;
 
-  // Split addresses into half, parity and line
+  // Split the addresses
   assign rd_half = i_rd_addr[HALF_BIT];
   assign rd_word = i_rd_addr[WORD_AW-1:0];
   assign rd_line_odd = line_t'(rd_word[WORD_AW-1:1]);
@@ -56,7 +56,7 @@ module pnp_spad_wbuf
   assign wr_odd = i_wr_addr[0];
   assign wr_line = line_t'(i_wr_addr[WORD_AW-1:1]);
 
-  // Steer the read to both parities and the write to one
+  // Steer reads and writes
   always_comb begin
     for (int h = 0; h < HALVES; h++) begin
       for (int p = 0; p < PARITIES; p++) begin
@@ -89,7 +89,7 @@ module pnp_spad_wbuf
     wr_data_r  <= i_wr_data;
   end
 
-  // Place even and odd words in their own macros
+  // Even and odd word macros
   for (genvar h = 0; h < HALVES; h++) begin : g_half
     for (genvar p = 0; p < PARITIES; p++) begin : g_parity
       pnp_ram_1p #(
@@ -106,7 +106,7 @@ module pnp_spad_wbuf
     end
   end
 
-  // Track the read to its return
+  // Track reads
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_valid_r <= '0;
