@@ -23,20 +23,20 @@ package pnp_pkg;
   localparam int unsigned SPAD_LINE_AW = 12;
   localparam int unsigned SPAD_RD_LAT = 2;
 
-  // Requester widths at the scratchpad, in words per cycle
+  // Scratchpad requester widths
   localparam int unsigned ITX_PORTS = 16;
   localparam int unsigned VPU_WR_PORTS = 4;
   localparam int unsigned VPU_RD_PORTS = 4;
   localparam int unsigned DMA_WR_PORTS = 2;
   localparam int unsigned DMA_RD_PORTS = 2;
 
-  // Weight buffer: two halves of 4,096 words of 256 bits
+  // Weight buffer
   localparam int unsigned WBUF_WW = 256;
   localparam int unsigned WBUF_HALF_WORDS = 4096;
   localparam int unsigned WBUF_AW = 13;
   localparam int unsigned WBUF_RD_LAT = 2;
 
-  // Parameter buffer: two halves of 256 records of 16 bytes
+  // Parameter buffer
   localparam int unsigned PBUF_WW = 256;
   localparam int unsigned PBUF_HALF_WORDS = 128;
   localparam int unsigned PBUF_AW = 8;
@@ -189,14 +189,14 @@ package pnp_pkg;
     SLOT_USER  = 2'd3
   } slot_state_e;
 
-  // Scratchpad region: base, row and plane pitch, in words
+  // Scratchpad region in words
   typedef struct packed {
     spad_addr_t base;
     logic [15:0] row_pitch;
     logic [15:0] plane_pitch;
   } region_t;
 
-  // Post-processing settings of one layer
+  // Post-processing settings
   typedef struct packed {
     act_e act;
     pool_e pool;
@@ -258,7 +258,7 @@ package pnp_pkg;
     logic [15:0] strip_tiles;
   } desc_t;
 
-  // Field positions of the 128-byte descriptor, as 32 little-endian words
+  // Decode the 128-byte descriptor
   function automatic desc_t desc_decode(input logic [DESC_BYTES*8-1:0] raw);
     desc_t d;
     logic [31:0] w[32];
@@ -400,7 +400,7 @@ package pnp_pkg;
     logic buffer;
   } kreq_t;
 
-  // Drain job of one accumulation, queued from the sequencer to the accumulator
+  // Drain job of one accumulation
   typedef struct packed {
     logic buffer;
     mode_e mode;

@@ -540,7 +540,7 @@ module pnp_top
       .o_idle(vpu_idle)
   );
 
-  // Port handshakes in reset
+  // Check handshakes in reset
   assert property (@(posedge i_clk) !i_rst_n |-> !o_apb_pready)
   else $error("pnp_top: PREADY high in reset");
   assert property (@(posedge i_clk) !i_rst_n |-> !o_axi_awvalid && !o_axi_wvalid && !o_axi_arvalid)
