@@ -1556,6 +1556,13 @@ class Generator:
         if "reset_on" in self.data:
             direction, count = self.data["reset_on"]
             driver.emit(f"wait_outstanding {direction} {int(count)} {self.case.budget(descs[:queued])}")
+        if "abort_before_reset" in self.data:
+            # Reset while the abort still drains, so a burst of the timed direction must be outstanding
+            driver.comment("abort, then reset before the abort has finished")
+            driver.write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ABORT)
+            driver.idle(int(self.data["abort_before_reset"]))
+            if "reset_on" in self.data:
+                driver.emit(f"wait_outstanding {self.data['reset_on'][0]} 1 0")
         driver.comment("reset in mid-traffic, the memory model alongside; a write in the first cycle after it")
         driver.reset(int(self.data.get("reset_cycles", 4)))
         driver.write(spec.RING_BASE_LO, self.fresh_base & 0xFFFFFFFF)
