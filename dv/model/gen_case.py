@@ -1590,6 +1590,9 @@ class Generator:
         self.program(driver)
         self.queue(driver, queued)
         driver.idle(int(self.data.get("abort_after", 3000)))
+        if "abort_on" in self.data:
+            direction, count = self.data["abort_on"]
+            driver.emit(f"wait_outstanding {direction} {int(count)} {self.case.budget(descs)}")
         driver.comment("abort in mid-layer and wait until it has finished")
         driver.write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ABORT)
         driver.wait_irq("done", self.case.budget(descs))
