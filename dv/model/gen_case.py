@@ -15,7 +15,7 @@ import fp_layer  # noqa: E402
 import layer  # noqa: E402
 import memimage  # noqa: E402
 import spec  # noqa: E402
-from block import Block, ModelError  # noqa: E402
+from block import RESET_REGS, Block, ModelError  # noqa: E402
 from descriptor import Descriptor, ceil_div  # noqa: E402
 
 LOW_BASE = 0x00_2000_0000
@@ -1314,6 +1314,12 @@ class Generator:
         driver.read(spec.EVENT)
         self.closing(driver)
 
+    def read_rest_after_reset(self, driver, done):
+        if self.data.get("read_all_after_reset"):
+            driver.comment("every other register at its reset value")
+            for addr in sorted(set(RESET_REGS) - set(done)):
+                driver.read(addr)
+
     def status_at_abort_done(self, driver):
         if self.data.get("status_at_abort_done"):
             driver.comment("the engine is idle when ABORT_DONE is set")
@@ -1571,6 +1577,9 @@ class Generator:
             driver.read(addr)
         for addr in (spec.ERR_CODE, spec.ERR_INDEX, spec.EVENT, spec.CYCLE_LO, spec.STALL_AR):
             driver.read(addr)
+        self.read_rest_after_reset(driver, (spec.RING_BASE_LO, spec.CTRL, spec.STATUS, spec.CONS_IDX, spec.PROD_IDX,
+                                            spec.IRQ_STATUS, spec.IRQ_ENABLE, spec.ERR_CODE, spec.ERR_INDEX, spec.EVENT,
+                                            spec.CYCLE_LO, spec.STALL_AR))
         if injections:
             driver.clear_injections()
         driver.comment("program a fresh ring elsewhere and run the later layers from it")
@@ -1603,8 +1612,10 @@ class Generator:
         driver.comment("reset the block alone, since nothing is outstanding; an access in the first cycle after it")
         driver.reset_dut_only(int(self.data.get("reset_cycles", 4)))
         driver.read(spec.ID)
-        for addr in (spec.CTRL, spec.STATUS, spec.CONS_IDX, spec.PROD_IDX, spec.IRQ_STATUS, spec.ERR_CODE):
+        done = (spec.CTRL, spec.STATUS, spec.CONS_IDX, spec.PROD_IDX, spec.IRQ_STATUS, spec.ERR_CODE)
+        for addr in done:
             driver.read(addr)
+        self.read_rest_after_reset(driver, (spec.ID,) + done)
         driver.comment("run the layer again from a fresh ring")
         self.program(driver)
         driver.mark()
