@@ -53,7 +53,7 @@ written yet is marked so and listed in Known issues.
      - reset in mid-traffic without resetting the AXI slave: old read data is taken as the next descriptor
      - data corruption
      - the AXI port is in the block's reset domain and the slave port is reset with it. Abort, idle, then reset stops the block without resetting the interconnect
-     - ``reset_mid_traffic``, ``reset_after_abort``, ``reset_after_abort_slow_writes``, ``top_reset_first_access``, ``dma_reset``
+     - ``reset_mid_traffic``, ``reset_after_abort``, ``reset_after_abort_slow_writes``, ``top_reset_first_access``, ``dma_reset``, and for stride-2 F(2x2) ``stride2_reset_stream_f2``, ``stride2_reset_writes_f2``, ``fp16_stride2_reset_writes_f2``, ``stride2_abort_reset_writes_f2`` and ``stride2_abort_done_reset_f2``
    * - 8
      - INT8 F(2x2) with pooling and 7 tiles a row: tiles (0,6) and (1,0) were paired into one word
      - data corruption
