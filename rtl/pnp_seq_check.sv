@@ -32,7 +32,8 @@ module pnp_seq_check
   typedef enum logic [3:0] {
     CK_IDLE,
     CK_SIZE,
-    CK_THIRDS,
+    CK_COLS,
+    CK_ROWS,
     CK_TILE,
     CK_CHUNKS,
     CK_SPLIT,
@@ -113,23 +114,21 @@ module pnp_seq_check
   logic [15:0] mul_b;
   logic [PROD_W-1:0] mul_p;
 
-  // Balanced chunks: n = ceil(IB/BLOCKS) chunks, the first IB mod n of them one block larger
+  // Divider, one quotient bit a cycle
   logic [DIV_W-1:0] div_quo_r;
   logic [DIV_W-1:0] div_rem_r;
   logic [DIV_W-1:0] div_den_r;
   logic [3:0] div_cnt_r;
   logic [DIV_W:0] div_shift;
+  logic div_fits;
+  logic div_last;
+  logic [DIV_W-1:0] div_quo_nxt;
+  logic [DIV_W-1:0] div_rem_nxt;
+
+  // Balanced chunks: n = ceil(IB/BLOCKS) chunks, the first IB mod n of them one block larger
   logic [DIV_W-1:0] chunks_r;
   logic [DIV_W-1:0] chunk_max_r;
   blk_t chunk_big_r;
-
-  // Stride-2 F(2x2) tile counts ceil(OUT/3), one quotient bit a cycle
-  logic [DIV_W-1:0] w3_quo_r;
-  logic [DIV_W-1:0] h3_quo_r;
-  logic [1:0] w3_rem_r;
-  logic [1:0] h3_rem_r;
-  logic [2:0] w3_shift;
-  logic [2:0] h3_shift;
 
   // Batch rows by repeated addition
   logic [7:0] batch_rows_r;
@@ -143,7 +142,8 @@ module pnp_seq_check
   logic [17:0] h_eff;
   logic [17:0] tile_w;
   logic [17:0] tile_h;
-  logic [17:0] res_px;
+  logic [17:0] band_px;
+  logic [17:0] strip_px;
   logic [17:0] eff_w_full;
   logic [17:0] eff_h_full;
 
@@ -176,7 +176,8 @@ module pnp_seq_check
   assign tile_w = 18'd1 << tw_log_r;
   assign tile_h = 18'd1 << th_log_r;
   assign h_eff = (desc_r.post.pool != POOL_NONE) ? {out_h_r[17:1], 1'b0} : out_h_r;
-  assign res_px = s2w_r ? (stc_r << 1) + stc_r : stc_r << tw_log_r;
+  assign band_px = 18'(tile_px(s2w_r, 3'(th_log_r), TILE_W'(desc_r.band_rows)));
+  assign strip_px = 18'(tile_px(s2w_r, tw_log_r, TILE_W'(stc_r)));
 
   // Stride-2 F(2x2) loads read only the pixels that stored outputs need
   assign eff_w_full = (out_w_r << 1) + 18'd1 - (desc_r.pad ? 18'd1 : 18'd0);
@@ -213,10 +214,6 @@ module pnp_seq_check
       dst_h_r <= '0;
       eff_w_r <= '0;
       eff_h_r <= '0;
-      w3_quo_r <= '0;
-      h3_quo_r <= '0;
-      w3_rem_r <= '0;
-      h3_rem_r <= '0;
       fail_r <= '0;
       prod_r <= '0;
       prod_idx_r <= '0;
@@ -231,6 +228,13 @@ module pnp_seq_check
       chunk_max_r <= '0;
       chunk_big_r <= '0;
     end else begin
+      // Step the divider in its states. The loads of a state below override its last step.
+      if (state_r inside {CK_COLS, CK_ROWS, CK_CHUNKS, CK_SPLIT}) begin
+        div_quo_r <= div_quo_nxt;
+        div_rem_r <= div_rem_nxt;
+        div_cnt_r <= div_last ? '0 : div_cnt_r + 4'd1;
+      end
+
       unique case (state_r)
         CK_IDLE: begin
           if (i_valid) begin
@@ -252,54 +256,50 @@ module pnp_seq_check
           out_h_r <= h_num[17] ? '0 : (h_num >> desc_r.stride2) + 18'd1;
           ib_r <= 14'((18'(desc_r.in_c) + 18'd7) >> 3);
           ob_r <= 14'((18'(desc_r.out_c) + 18'd7) >> 3);
-          tw_log_r <= direct_r ? 3'd4 : (desc_r.mode == MODE_WINO2 ? 3'd1 : 3'd2);
-          th_log_r <= direct_r ? 2'd0 : (desc_r.mode == MODE_WINO2 ? 2'd1 : 2'd2);
+          tw_log_r <= tile_w_log(desc_r.mode);
+          th_log_r <= tile_h_log(desc_r.mode);
           unique case (desc_r.mode)
             MODE_CONV1, MODE_MATMUL: pair_words_r <= desc_r.fp16 ? 6'd4 : 6'd2;
             MODE_DW: pair_words_r <= desc_r.fp16 ? 6'd5 : 6'd3;
             default: pair_words_r <= desc_r.fp16 ? 6'd36 : 6'd18;
           endcase
 
-          // Dividends OUT_W + 2 and OUT_H + 2 for the stride-2 tile counts
-          w3_quo_r  <= DIV_W'((w_num >> 1) + 18'd3);
-          h3_quo_r  <= DIV_W'((h_num >> 1) + 18'd3);
-          w3_rem_r  <= '0;
-          h3_rem_r  <= '0;
-          div_cnt_r <= '0;
-          state_r   <= s2w_r ? CK_THIRDS : CK_TILE;
+          // Divide OUT_W + 2 by three for the stride-2 tile columns
+          div_quo_r <= DIV_W'((w_num >> 1) + 18'd3);
+          div_rem_r <= '0;
+          div_den_r <= DIV_W'(3);
+          state_r   <= s2w_r ? CK_COLS : CK_TILE;
         end
 
-        // Divide by three, both counts side by side
-        CK_THIRDS: begin
-          w3_quo_r  <= {w3_quo_r[DIV_W-2:0], w3_shift >= 3'd3};
-          h3_quo_r  <= {h3_quo_r[DIV_W-2:0], h3_shift >= 3'd3};
-          w3_rem_r  <= (w3_shift >= 3'd3) ? 2'(w3_shift - 3'd3) : 2'(w3_shift);
-          h3_rem_r  <= (h3_shift >= 3'd3) ? 2'(h3_shift - 3'd3) : 2'(h3_shift);
-          div_cnt_r <= div_cnt_r + 4'd1;
-          if (div_cnt_r == 4'(DIV_W - 1)) begin
-            div_cnt_r <= '0;
-            state_r   <= CK_TILE;
+        // Stride-2 tile columns, then load OUT_H + 2 for the rows
+        CK_COLS: begin
+          if (div_last) begin
+            tc_r <= 18'(div_quo_nxt);
+            div_quo_r <= DIV_W'((h_num >> 1) + 18'd3);
+            div_rem_r <= '0;
+            state_r <= CK_ROWS;
+          end
+        end
+
+        // Stride-2 tile rows
+        CK_ROWS: begin
+          if (div_last) begin
+            tr_r <= 18'(div_quo_nxt);
+            state_r <= CK_TILE;
           end
         end
 
         // Tiles, band and region shapes; checks 1 to 9
         CK_TILE: begin
-          tc_r <= s2w_r ? 18'(w3_quo_r) : (out_w_r + tile_w - 18'd1) >> tw_log_r;
-          tr_r <= s2w_r ? 18'(h3_quo_r) : (h_eff + tile_h - 18'd1) >> th_log_r;
+          if (!s2w_r) begin
+            tc_r <= (out_w_r + tile_w - 18'd1) >> tw_log_r;
+            tr_r <= (h_eff + tile_h - 18'd1) >> th_log_r;
+          end
           eff_w_r <= (s2w_r && (eff_w_full < 18'(desc_r.in_w))) ? DIM_W'(eff_w_full) : desc_r.in_w;
           eff_h_r <= (s2w_r && (eff_h_full < 18'(desc_r.in_h))) ? DIM_W'(eff_h_full) : desc_r.in_h;
-          if (s2w_r) begin
-            // Stride-2 F(2x2): 3-row tiles, 6 * BAND_ROWS + 1 input rows, never pooled
-            band_in_rows_r <= (18'(desc_r.band_rows) << 2) + (18'(desc_r.band_rows) << 1) + 18'd1;
-            res_rows_r <= (18'(desc_r.band_rows) << 1) + 18'(desc_r.band_rows);
-            out_rows_r <= (18'(desc_r.band_rows) << 1) + 18'(desc_r.band_rows);
-          end else begin
-            band_in_rows_r <= (((18'(desc_r.band_rows) << th_log_r) - 18'd1) << desc_r.stride2) +
-                k_size;
-            res_rows_r <= 18'(desc_r.band_rows) << th_log_r;
-            out_rows_r <= (desc_r.post.pool != POOL_NONE) ?
-                (18'(desc_r.band_rows) << th_log_r) >> 1 : 18'(desc_r.band_rows) << th_log_r;
-          end
+          band_in_rows_r <= ((band_px - 18'd1) << desc_r.stride2) + k_size;
+          res_rows_r <= band_px;
+          out_rows_r <= (desc_r.post.pool != POOL_NONE) ? band_px >> 1 : band_px;
           in_planes_r <= (desc_r.stream && !desc_r.keep) ?
               ((14'(desc_r.blocks) < ib_r) ? 14'(desc_r.blocks) : ib_r) :
               (desc_r.mode == MODE_DW ? 14'(desc_r.blocks) : ib_r);
@@ -331,35 +331,23 @@ module pnp_seq_check
           div_quo_r <= DIV_W'(ib_r) + DIV_W'(desc_r.blocks) - DIV_W'(1);
           div_rem_r <= '0;
           div_den_r <= DIV_W'(desc_r.blocks);
-          div_cnt_r <= '0;
           state_r <= desc_r.stream ? CK_CHUNKS : CK_MUL;
         end
 
-        // Chunk count, one quotient bit a cycle
+        // Chunk count
         CK_CHUNKS: begin
-          div_quo_r <= {div_quo_r[DIV_W-2:0], div_shift >= {1'b0, div_den_r}};
-          div_rem_r <= (div_shift >= {1'b0, div_den_r}) ? DIV_W'(div_shift - {1'b0, div_den_r}) :
-              DIV_W'(div_shift);
-          div_cnt_r <= div_cnt_r + 4'd1;
-          if (div_cnt_r == 4'(DIV_W - 1)) begin
-            div_cnt_r <= '0;
-            state_r   <= CK_SPLIT;
-          end
-          if (div_cnt_r == 4'(DIV_W - 1)) begin
-            chunks_r  <= {div_quo_r[DIV_W-2:0], div_shift >= {1'b0, div_den_r}};
-            div_den_r <= {div_quo_r[DIV_W-2:0], div_shift >= {1'b0, div_den_r}};
+          if (div_last) begin
+            chunks_r  <= div_quo_nxt;
+            div_den_r <= div_quo_nxt;
             div_quo_r <= DIV_W'(ib_r);
             div_rem_r <= '0;
+            state_r   <= CK_SPLIT;
           end
         end
 
         // Blocks per chunk and the number of large chunks
         CK_SPLIT: begin
-          div_quo_r <= {div_quo_r[DIV_W-2:0], div_shift >= {1'b0, div_den_r}};
-          div_rem_r <= (div_shift >= {1'b0, div_den_r}) ? DIV_W'(div_shift - {1'b0, div_den_r}) :
-              DIV_W'(div_shift);
-          div_cnt_r <= div_cnt_r + 4'd1;
-          if (div_cnt_r == 4'(DIV_W - 1)) state_r <= CK_MUL;
+          if (div_last) state_r <= CK_MUL;
         end
 
         // Products one after another through the serial multiplier; the regions
@@ -370,12 +358,11 @@ module pnp_seq_check
           stc_r <= ((desc_r.strip_tiles == 0) || (18'(desc_r.strip_tiles) >= tc_r)) ? tc_r :
               18'(desc_r.strip_tiles);
           in_wpr_r <= desc_r.fp16 ? band_in_cols_r : (band_in_cols_r + 18'd1) >> 1;
-          res_wpr_r <= desc_r.fp16 ? res_px : (res_px + 18'd1) >> 1;
+          res_wpr_r <= desc_r.fp16 ? strip_px : (strip_px + 18'd1) >> 1;
           out_wpr_r <= (desc_r.post.pool != POOL_NONE) ?
-              (desc_r.fp16 ? res_px >> 1 : ((res_px >> 1) + 18'd1) >> 1) :
-              (desc_r.fp16 ? res_px : (res_px + 18'd1) >> 1);
-          band_in_cols_r <= s2w_r ? (stc_r << 2) + (stc_r << 1) + 18'd1 :
-              (((stc_r << tw_log_r) - 18'd1) << desc_r.stride2) + k_size;
+              (desc_r.fp16 ? strip_px >> 1 : ((strip_px >> 1) + 18'd1) >> 1) :
+              (desc_r.fp16 ? strip_px : (strip_px + 18'd1) >> 1);
+          band_in_cols_r <= ((strip_px - 18'd1) << desc_r.stride2) + k_size;
           if (!prod_issued_r) begin
             prod_issued_r <= 1'b1;
           end else if (!mul_busy) begin
@@ -522,10 +509,12 @@ module pnp_seq_check
       .o_p(mul_p)
   );
 
-  // Restoring division steps
+  // Restoring division step
   assign div_shift = {div_rem_r, div_quo_r[DIV_W-1]};
-  assign w3_shift = {w3_rem_r, w3_quo_r[DIV_W-1]};
-  assign h3_shift = {h3_rem_r, h3_quo_r[DIV_W-1]};
+  assign div_fits = div_shift >= {1'b0, div_den_r};
+  assign div_quo_nxt = {div_quo_r[DIV_W-2:0], div_fits};
+  assign div_rem_nxt = div_fits ? DIV_W'(div_shift - {1'b0, div_den_r}) : DIV_W'(div_shift);
+  assign div_last = (div_cnt_r == 4'(DIV_W - 1));
 
   // Batch limits: 64 tiles, 16 in F(4x4), two rows a step with pooled pairs
   assign batch_max = (desc_r.mode == MODE_WINO4) ? 8'd16 : 8'(BATCH_MAX);
@@ -737,5 +726,9 @@ module pnp_seq_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_done && o_ok && o_cfg.wino_s2 |-> !o_cfg.pooled && o_cfg.stride2);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && o_ready |=> !o_ready);
+
+  // Divisions start at step zero
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   (state_r inside {CK_SIZE, CK_TILE, CK_MUL}) |-> (div_cnt_r == '0));
 
 endmodule

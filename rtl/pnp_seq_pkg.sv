@@ -174,4 +174,27 @@ package pnp_seq_pkg;
     return a.used && b.used && (a.lo <= b.hi) && (b.lo <= a.hi);
   endfunction
 
+  // Log2 of the tile width and height in output pixels
+  function automatic logic [2:0] tile_w_log(input mode_e mode);
+    unique case (mode)
+      MODE_WINO2: return 3'd1;
+      MODE_WINO4: return 3'd2;
+      default: return 3'd4;
+    endcase
+  endfunction
+
+  function automatic logic [1:0] tile_h_log(input mode_e mode);
+    unique case (mode)
+      MODE_WINO2: return 2'd1;
+      MODE_WINO4: return 2'd2;
+      default: return 2'd0;
+    endcase
+  endfunction
+
+  // Output pixels of a tile count
+  function automatic tile_t tile_px(input logic wino_s2, input logic [2:0] shift,
+                                    input tile_t tiles);
+    return wino_s2 ? (tiles << 1) + tiles : tiles << shift;
+  endfunction
+
 endpackage
