@@ -112,8 +112,6 @@ module pnp_seq_comp
   logic s_go;
   logic s_pad_needed;
   logic s_last_tile;
-  logic [2:0] s_tw_log;
-  logic [1:0] s_th_log;
   logic [12:0] s_out_dx;
   logic [10:0] s_out_dy;
   logic k_rounds;
@@ -157,10 +155,8 @@ module pnp_seq_comp
   assign s_last_pass = (s_ib_r + BLK_W'(1) == st.nib) && (s_sub_r + 4'd1 == s_subs);
   assign s_first_pass = (s_ib_r == 0) && (s_sub_r == 0);
   assign s_acc_start = st.acc_first && s_first_pass;
-  assign s_tw_log = (sc.mode == MODE_WINO2) ? 3'd1 : ((sc.mode == MODE_WINO4) ? 3'd2 : 3'd4);
-  assign s_th_log = (sc.mode == MODE_WINO2) ? 2'd1 : ((sc.mode == MODE_WINO4) ? 2'd2 : 2'd0);
-  assign s_out_dx = sc.wino_s2 ? 13'd3 : (13'd1 << s_tw_log);
-  assign s_out_dy = sc.wino_s2 ? 11'd3 : (11'd1 << s_th_log);
+  assign s_out_dx = 13'(tile_px(sc.wino_s2, tile_w_log(sc.mode), TILE_W'(1)));
+  assign s_out_dy = 11'(tile_px(sc.wino_s2, 3'(tile_h_log(sc.mode)), TILE_W'(1)));
   assign s_next_ib = (s_sub_r + 4'd1 == s_subs);
   assign s_next_sub = s_next_ib ? 4'd0 : s_sub_r + 4'd1;
 

@@ -77,54 +77,45 @@ module pnp_seq_payload
 );
 
   logic [2:0] tw_log;
-  logic [1:0] th_log;
+  logic [2:0] th_log;
   logic [DIM_W-1:0] k_size;
   logic is_dw;
 
   assign is_dw = (i_cfg.mode == MODE_DW);
   assign k_size = (i_cfg.mode inside {MODE_DIRECT, MODE_WINO2, MODE_WINO4, MODE_DW}) ?
       DIM_W'(3) : DIM_W'(1);
-  assign tw_log = (i_cfg.mode == MODE_WINO2) ? 3'd1 : ((i_cfg.mode == MODE_WINO4) ? 3'd2 : 3'd4);
-  assign th_log = (i_cfg.mode == MODE_WINO2) ? 2'd1 : ((i_cfg.mode == MODE_WINO4) ? 2'd2 : 2'd0);
+  assign tw_log = tile_w_log(i_cfg.mode);
+  assign th_log = 3'(tile_h_log(i_cfg.mode));
 
-  // Pixels of a number of tiles: 3 each in stride-2 F(2x2), else a power of two
-  function automatic tile_t px_of(input logic wino_s2, input logic [2:0] shift, input tile_t tiles);
-    return wino_s2 ? (tiles << 1) + tiles : tiles << shift;
+  // First input row of an output row
+  function automatic logic signed [DIM_W:0] in_y0_of(input logic stride2, input logic pad,
+                                                     input tile_t row);
+    return ((DIM_W + 1)'(row) << stride2) - (pad ? 1 : 0);
   endfunction
 
-  // First input row of a tile row, 6 * tiles - P in one sum for stride-2 F(2x2)
-  function automatic logic signed [DIM_W:0] in_y0_of(input logic wino_s2, input logic [1:0] shift,
-                                                     input logic stride2, input logic pad,
-                                                     input tile_t tiles);
-    logic signed [DIM_W:0] six;
-    six = ((DIM_W + 1)'(tiles) << 2) + ((DIM_W + 1)'(tiles) << 1) - (pad ? 1 : 0);
-    return wino_s2 ? six : (((DIM_W + 1)'(tiles << shift)) << stride2) - (pad ? 1 : 0);
-  endfunction
-
-  // Input rows of a number of tile rows, 6 * n + 1 in stride-2 F(2x2)
-  function automatic logic [DIM_W-1:0] in_rows_of(input logic wino_s2, input logic [1:0] shift,
-                                                  input logic stride2, input logic [DIM_W-1:0] k,
-                                                  input tile_t tiles);
-    logic [DIM_W-1:0] six;
-    six = (DIM_W'(tiles) << 2) + (DIM_W'(tiles) << 1) + DIM_W'(1);
-    return wino_s2 ? six : ((DIM_W'(tiles << shift) - DIM_W'(1)) << stride2) + k;
+  // Input rows under a number of output rows
+  function automatic logic [DIM_W-1:0] in_rows_of(input logic stride2, input logic [DIM_W-1:0] k,
+                                                  input tile_t rows);
+    return ((DIM_W'(rows) - DIM_W'(1)) << stride2) + k;
   endfunction
 
   // Output rows of the band and of the batch
   tile_t band_row0;
+  tile_t band_rows;
+  tile_t batch_row0;
   tile_t store_row0;
   tile_t store_h;
   tile_t store_w;
   logic [DIM_W-1:0] store_rows_full;
   logic [DIM_W-1:0] store_rows;
 
-  assign band_row0 = px_of(i_cfg.wino_s2, 3'(th_log), i_band_tr0);
+  assign band_row0 = tile_px(i_cfg.wino_s2, th_log, i_band_tr0);
+  assign band_rows = tile_px(i_cfg.wino_s2, th_log, i_band_ntr);
+  assign batch_row0 = tile_px(i_cfg.wino_s2, th_log, i_bt_tr);
   assign store_row0 = i_cfg.pooled ? band_row0 >> 1 : band_row0;
   assign store_h = i_cfg.pooled ? i_cfg.out_h >> 1 : i_cfg.out_h;
   assign store_w = i_cfg.pooled ? i_cfg.out_w >> 1 : i_cfg.out_w;
-  assign store_rows_full = i_cfg.pooled ? (DIM_W'(i_band_ntr) << th_log) >> 1 : DIM_W'(px_of(
-      i_cfg.wino_s2, 3'(th_log), i_band_ntr
-  ));
+  assign store_rows_full = i_cfg.pooled ? DIM_W'(band_rows >> 1) : DIM_W'(band_rows);
   assign store_rows = (DIM_W'(store_h - store_row0) < store_rows_full) ?
       DIM_W'(store_h - store_row0) : store_rows_full;
 
@@ -156,7 +147,7 @@ module pnp_seq_payload
       (i_ld_next ? '0 : i_band_tr0);
   assign ld_ntr = !i_ld_next ? i_band_ntr : (((i_cfg.tr - ld_tr0) < TILE_W'(i_cfg.band_rows)) ?
       (i_cfg.tr - ld_tr0) : TILE_W'(i_cfg.band_rows));
-  assign ld_row0 = px_of(i_cfg.wino_s2, 3'(th_log), ld_tr0);
+  assign ld_row0 = tile_px(i_cfg.wino_s2, th_log, ld_tr0);
   assign ld_half = i_band_half ^ i_ld_next;
   assign ld_grp_half = i_grp_half ^ ld_new_group;
   assign ld_ob0 = ld_new_strip ? '0 : (ld_new_group ? i_ob0 + i_nob : i_ob0);
@@ -177,9 +168,9 @@ module pnp_seq_payload
   logic [DIM_W-1:0] batch_in_rows;
   logic [DIM_W-1:0] band_in_rows;
 
-  assign band_in_rows = in_rows_of(i_cfg.wino_s2, th_log, i_cfg.stride2, k_size, ld_ntr);
+  assign band_in_rows = in_rows_of(i_cfg.stride2, k_size, tile_px(i_cfg.wino_s2, th_log, ld_ntr));
   assign batch_in_rows = in_rows_of(
-      i_cfg.wino_s2, th_log, i_cfg.stride2, k_size, TILE_W'(i_bt_nrows)
+      i_cfg.stride2, k_size, tile_px(i_cfg.wino_s2, th_log, TILE_W'(i_bt_nrows))
   );
 
   always_comb begin
@@ -208,12 +199,12 @@ module pnp_seq_payload
         load.ext_addr = i_cfg.stream ? i_desc.res_addr : ld_res_addr;
         load.ext_row_pitch = i_desc.res_row_pitch;
         load.ext_plane_pitch = i_desc.res_plane_pitch;
-        load.x0 = (DIM_W + 1)'(px_of(i_cfg.wino_s2, tw_log, ld_strip_tc0));
+        load.x0 = (DIM_W + 1)'(tile_px(i_cfg.wino_s2, tw_log, ld_strip_tc0));
         load.y0 = (DIM_W + 1)'(ld_row0);
         load.img_w = DIM_W'(i_cfg.out_w);
         load.img_h = DIM_W'(i_cfg.out_h);
-        load.cols = DIM_W'(px_of(i_cfg.wino_s2, tw_log, ld_strip_ntc));
-        load.rows = DIM_W'(px_of(i_cfg.wino_s2, 3'(th_log), ld_ntr));
+        load.cols = DIM_W'(tile_px(i_cfg.wino_s2, tw_log, ld_strip_ntc));
+        load.rows = DIM_W'(tile_px(i_cfg.wino_s2, th_log, ld_ntr));
         load.planes = 11'(i_cfg.stream ? i_cfg.ob : i_ld_nob_held);
         load.pad_value = {2{i_desc.post.zp_res}};
         load.sp.base = i_desc.res_base[ld_half];
@@ -235,14 +226,15 @@ module pnp_seq_payload
         if (i_state == T_SIN) begin
           load.slot = i_chunk_half ? SLOT_IN1 : SLOT_IN0;
           load.ext_addr = i_chunk_in_addr;
-          load.y0 = in_y0_of(i_cfg.wino_s2, th_log, i_cfg.stride2, i_cfg.pad, i_band_tr0 + i_bt_tr);
+          load.y0 = in_y0_of(i_cfg.stride2, i_cfg.pad,
+                             tile_px(i_cfg.wino_s2, th_log, i_band_tr0 + i_bt_tr));
           load.rows = batch_in_rows;
           load.planes = 11'(i_nib);
           load.sp.base = i_desc.in_base[i_chunk_half];
         end else begin
           load.slot = ld_half ? SLOT_IN1 : SLOT_IN0;
           load.ext_addr = is_dw ? ld_in_addr : i_desc.in_addr;
-          load.y0 = in_y0_of(i_cfg.wino_s2, th_log, i_cfg.stride2, i_cfg.pad, ld_tr0);
+          load.y0 = in_y0_of(i_cfg.stride2, i_cfg.pad, ld_row0);
           load.rows = band_in_rows;
           load.planes = 11'(is_dw ? i_ld_nob_held : i_cfg.ib);
           load.sp.base = i_desc.in_base[ld_half];
@@ -294,8 +286,8 @@ module pnp_seq_payload
     task_out.serial = i_serial;
     task_out.tr0 = i_bt_tr;
     task_out.tc0 = i_bt_tc;
-    task_out.out_x0 = 13'(px_of(i_cfg.wino_s2, tw_log, i_bt_tc));
-    task_out.out_y0 = 11'(px_of(i_cfg.wino_s2, 3'(th_log), i_bt_tr));
+    task_out.out_x0 = 13'(tile_px(i_cfg.wino_s2, tw_log, i_bt_tc));
+    task_out.out_y0 = 11'(batch_row0);
     task_out.tile_cols = 11'(i_strip_ntc);
     task_out.ncols = i_bt_ncols;
     task_out.nrows = i_bt_nrows;
@@ -305,7 +297,7 @@ module pnp_seq_payload
     task_out.out_half = i_band_half;
     if ((i_state == T_STASK) && i_cfg.keep) begin
       // Chunk of a kept input: the band's slot, held from its first task to its last
-      task_out.in_row0  = 11'(px_of(i_cfg.wino_s2, 3'(th_log), i_bt_tr) << i_cfg.stride2);
+      task_out.in_row0  = 11'(batch_row0 << i_cfg.stride2);
       task_out.in_plane = i_chunk_plane;
       task_out.in_half  = i_band_half;
       task_out.in_first = i_bt_first && (i_ob == 0) && i_chunk_first;
@@ -337,7 +329,7 @@ module pnp_seq_payload
       task_out.par_last = 1'b1;
       task_out.out_last = i_bt_last && i_last_ob_layer;
     end else begin
-      task_out.in_row0 = 11'(px_of(i_cfg.wino_s2, 3'(th_log), i_bt_tr) << i_cfg.stride2);
+      task_out.in_row0 = 11'(batch_row0 << i_cfg.stride2);
       task_out.in_plane = is_dw ? i_dw_plane : i_desc.in_base[i_band_half];
       task_out.ib0 = is_dw ? i_ob : '0;
       task_out.nib = is_dw ? BLK_W'(1) : i_cfg.ib;
