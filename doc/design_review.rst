@@ -239,7 +239,7 @@ cases through the new mode step by step.
    * - S2
      - 14x14x512 to 7x7x512 INT8 stride-2 F(2x2): batches of 9 tiles give 9-cycle passes, but each phase's weight set takes at least 9 cycles to read and longer to fill, so the array idles
      - throughput, no target
-     - none. The interface specification states that layers with outputs of 9x9 and smaller run at the pace of their weight sets and gain little over direct stride 2. The measured 7x7-output layer takes 0.862 times the cycles of direct stride 2, with the array busy in 36.00% of cycles, so the plan's expectation that it runs no faster than direct stride 2 was pessimistic
+     - none. The interface specification states that layers with outputs of 9x9 and smaller run at the pace of their weight sets and gain little over direct stride 2. The measured 7x7-output layer takes 0.863 times the cycles of direct stride 2, with the array busy in 36.00% of cycles, so the plan's expectation that it runs no faster than direct stride 2 was pessimistic
      - ``deep_int8_14x14_512_stride2_f2`` and ``deep_int8_14x14_512_stride2_direct`` in ``make perf-deep``, array busy and cycles of both modes
    * - S3
      - the plan's bounds: a transformed weight reaches 512, not 508, because weights of -128 are legal. A product reaches 2^18 and needs 20 signed bits, not 19. The INT8 read peak is 16 words, at the first tile of a tile row, not 12

@@ -28,9 +28,9 @@ Weaknesses
    * - CI time on two processors
      - the run of ``.ci/run`` with stride-2 F(2x2) used 12,966 s of processor time, about 6,500 s on 2 processors, against a two-hour budget. ``make coverage`` ran 102 cases that ``dv/cov/cases.list`` does not name yet, at 3,185 s of processor time with the 51 named ones. ``make coverage-select``, which runs every case under coverage once and chooses the list again, was not run after the stride-2 cases were added.
    * - Stride-2 F(2x2) at other IN row pitches
-     - the phase rows of an INT8 step fall in distinct banks only at an IN row pitch of 2 modulo 16 words. At 4 modulo 16, the pitch that suits the other modes, the 112x112x64-to-64 INT8 layer with PAD keeps the array busy in 50.00% of cycles from first to last tile (92,416 of 184,831) and takes 197,754 cycles, 1.263 times direct stride 2, against 98.31% and 0.683 times at 2 modulo 16 (``make perf``, ``measure_112x112_stride2_f2_pitch4`` and ``measure_112x112_stride2_f2``). Give a stride-2 F(2x2) layer an IN row pitch of 2 modulo 16 where its regions allow it.
+     - the phase rows of an INT8 step fall in distinct banks only at an IN row pitch of 2 modulo 16 words. At 4 modulo 16, the pitch that suits the other modes, the 112x112x64-to-64 INT8 layer with PAD keeps the array busy in 50.00% of cycles from first to last tile (92,416 of 184,831) and takes 197,790 cycles, 1.263 times direct stride 2, against 98.31% and 0.683 times at 2 modulo 16 (``make perf``, ``measure_112x112_stride2_f2_pitch4`` and ``measure_112x112_stride2_f2``). Give a stride-2 F(2x2) layer an IN row pitch of 2 modulo 16 where its regions allow it.
    * - Stride-2 F(2x2) with a 7x7 output
-     - the 14x14x512-to-7x7x512 INT8 layer has passes of 9 tiles against a 16-cycle weight-set fill, so it runs at the pace of its weight sets, as the specification states. ``make perf-deep`` measures 420,922 cycles with the array busy in 36.00% of cycles from first to last tile (147,456 of 409,584), against 488,032 cycles and 54.43% in direct stride 2, so on this layer stride-2 F(2x2) still takes 0.862 times the cycles of direct stride 2. No requirement sets a figure for it.
+     - the 14x14x512-to-7x7x512 INT8 layer has passes of 9 tiles against a 16-cycle weight-set fill, so it runs at the pace of its weight sets, as the specification states. ``make perf-deep`` measures 420,943 cycles with the array busy in 36.00% of cycles from first to last tile (147,456 of 409,584), against 488,032 cycles and 54.43% in direct stride 2, so on this layer stride-2 F(2x2) still takes 0.863 times the cycles of direct stride 2. No requirement sets a figure for it.
    * - Cross-layer region wait is coarse
      - when a new layer overlaps any region of a layer in flight, its first task waits until that layer has completed, and with it every older layer, because layers leave the sequencer's table in ring order. This is safe but costs overlap. It also means that the cases for design review finding 12 (``region_wait_*``) never open the race window, so they could not catch a design that repeated the original fault. The sequencer's unit test ``seq_cross`` checks the wait itself.
    * - 1x1 layers with few input channels
@@ -91,7 +91,7 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Input transform FP16 lanes
      - each column sum and each row sum of B^T d B is reduced to a sum word and a carry word and then resolved by carry select, split at bit 23 of the 45-bit column sum and at bit 24 of the 48-bit row sum, with both upper halves under ``keep``. The lanes' latency, their order and every result are unchanged. Before this change synthesis shared each column sum across the round's row choice and built its carry network as a ripple chain of about 40 full-adder and majority cells from ``x_r`` to ``t_r``, because the lane's own estimate had time to spare. In the lane alone a bit of ``x_r`` drove at most 16 gate inputs, most of them 5 or 6, so fan-out was not the cause. The whole-design timing adds wire to every cell of such a chain, and in the full-size run of ``make synth`` on the RTL before this change the lanes' column stage (``u_itx/u_fp.g_lane[1].u_lane.x_r`` to ``t_r``) was the worst path, at -75 ps. With the synthesis script of ``make synth`` run on one lane alone, the worst column-stage path of the timing without buffering went from +163.9 to +244.8 ps and the worst row-stage path from +162.4 to +154.4 ps, and the lane grew from 48,048 cells and 6,329 um2 to 64,677 cells and 7,964 um2. Run on the FP16 datapath (both lanes and the serializer), with the lanes built apart and timed across their border, the column stage went from +70.7 to +196.4 ps and the row stage from +85.2 to +122.2 ps, and the datapath grew from 18,271 to 21,026 um2. In the same two runs the decode stage, which this change does not touch, went from -199.9 to -109.4 ps, so differences of that size between runs are noise. One full-size run of the synthesis script of ``make synth`` (six threads) on this RTL misses the clock by 17 ps, against 75 ps before, with 2,599,488 cells and 842,202 um2, and its worst path of the whole-design timing now lies in the INT8 post-processing lanes (``u_vpu/g_pixel[0].g_lane[4].u_lane.res_r`` to ``y_sum_r``), whose RTL and netlist figures did not change. The input transform has 215,843 cells and 28,640 um2 there, against 189,105 and 25,717, and its latest path inside the unit in the estimate is now the row stage's round choice (``s2_round_r`` of one lane to ``v_r`` of the other, because synthesis merged the two lanes' equal registers), with 14 ps to spare against the unit's unused share of the period. The multiplier array, whose RTL is unchanged, went from 1,003,894 to 990,079 cells between the two runs, so the runs differ by more than this change. On this RTL the input transform's layout passes ``make pnr`` and its routed netlist is proved equal to the RTL (see the layout table).
    * - Unit synthesis (``make synth-units``)
-     - the command processor, kernel transform and post-processing were run alone on their final RTL with the 94% aim, before the slack was read against the full period: the whole-block timing of each met the clock with 221, 155 and 156 ps to spare. The input transform was not run alone on its final RTL. On the RTL before these changes every unit alone had positive slack in its last run: cmd 15.2 ps, dma 12.8 ps, seq 10.9 ps (46,848 cells), itx 5.0 ps, ktx 15.0 ps, mac 13.5 ps, acc 30.8 ps, vpu 13.3 ps, and the FP library's adder 21.6 ps and rounding stage 13.0 ps. The FP library's multiplier was not run alone again after its first stage was split. In the synthesis that ``make pnr`` runs for layout on the RTL with stride-2 F(2x2), each changed unit met the clock in its own whole-block timing: seq 134.9 ps, itx 156.9 ps, ktx 165.9 ps, acc 129.8 ps and vpu 121.1 ps. These margins are thin and listed so that later changes watch them; the synthesis tool spends spare time on area, so its slack is always near zero, and the same RTL gave between +1.8 and +45 ps for the post-processing in different runs.
+     - the command processor, kernel transform and post-processing were run alone on their final RTL with the 94% aim, before the slack was read against the full period: the whole-block timing of each met the clock with 221, 155 and 156 ps to spare. The input transform was not run alone on its final RTL. On the RTL before these changes every unit alone had positive slack in its last run: cmd 15.2 ps, dma 12.8 ps, seq 10.9 ps (46,848 cells), itx 5.0 ps, ktx 15.0 ps, mac 13.5 ps, acc 30.8 ps, vpu 13.3 ps, and the FP library's adder 21.6 ps and rounding stage 13.0 ps. The FP library's multiplier was not run alone again after its first stage was split. In the synthesis that ``make pnr`` runs for layout on the RTL with stride-2 F(2x2), each changed unit met the clock in its own whole-block timing: seq 150.2 ps, itx 156.9 ps, ktx 165.9 ps, acc 129.8 ps and vpu 121.1 ps. These margins are thin and listed so that later changes watch them; the synthesis tool spends spare time on area, so its slack is always near zero, and the same RTL gave between +1.8 and +45 ps for the post-processing in different runs.
    * - Layout (``make pnr``, ``make equiv``)
      - every unit routes with no router DRC violation and no negative slack at either corner, and its routed netlist is proved equal to its RTL (see the layout table below).
    * - Netlist simulation
@@ -167,16 +167,16 @@ checks come on top.
      - 3.6 GB
    * - seq
      - whole
-     - 60,394
+     - 60,483
      - 0
-     - 51.3%
-     - 246.9
-     - 32.7
-     - 811.5
-     - 7.5
+     - 51.5%
+     - 297.3
+     - 34.0
+     - 836.2
+     - 8.5
      - 0
      - proved
-     - 1.0 min
+     - 1.9 min
      - 1.0 GB
    * - itx
      - whole (note 6)

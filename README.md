@@ -56,8 +56,8 @@ reference model. Open items and measured limits are listed in Known issues.
 | FP16 F(2x2) accuracy, largest error over the sum of absolute products, 1/3/8/64 input channels | under 2^-9 | 2^-11.05 worst (RTL runs), 2^-11.07 worst (model) | `make accuracy` |
 | FP16 F(4x4) accuracy, same measure | under 2^-7 | 2^-11.36 worst (RTL runs), 2^-11.05 worst (model) | `make accuracy` |
 | Mutants killed | 30, at most two waived | 51 of 53 rows killed, 2 waived as equivalent | `make mutants` |
-| MAC array busy from first to last tile, 112x112x64-to-64 INT8 stride-2 F(2x2) with PAD (IN row pitch 2 modulo 16), 150-cycle read latency, ready low on 20% of cycles | at least 85% | 98.31% (92,416 of 94,007 cycles) | `make perf` |
-| Stride-2 F(2x2) cycles over direct stride-2 cycles on that layer | at most 0.75 | 0.683 (106,903 against 156,610) | `make perf` |
+| MAC array busy from first to last tile, 112x112x64-to-64 INT8 stride-2 F(2x2) with PAD (IN row pitch 2 modulo 16), 150-cycle read latency, ready low on 20% of cycles | at least 85% | 98.31% (92,416 of 94,008 cycles) | `make perf` |
+| Stride-2 F(2x2) cycles over direct stride-2 cycles on that layer | at most 0.75 | 0.683 (106,951 against 156,610) | `make perf` |
 | FP16 stride-2 F(2x2) accuracy, same measure | under 2^-9 | 2^-11.51 worst (RTL runs), 2^-11.10 worst (model) | `make accuracy` |
 | Formal proofs of ordering and ownership | all pass | 17 of 17 tasks, the scoreboard unbounded | `make formal` |
 | 1x1 INT8 layer with 16 input channels, array busy | none | 41.38% (8,064 of 19,489 cycles) | `measure_1x1_c16` in `make test` |
@@ -65,9 +65,9 @@ reference model. Open items and measured limits are listed in Known issues.
 | FP16 F(4x4) on that layer, longest time from a swap to the next full weight set, against the pass from swap to swap | none | 32 cycles against 57 (14-tile batches) | `make perf` |
 | FP16 F(4x4) with late weight requests (64x16x32 to 16, 16-tile passes, 200-cycle reads), array busy and longest swap to full set | none | 42.21% (8,412 idle of 14,556 cycles), 498 cycles | `fp16_f4_late_wset` in `make test` |
 | 7x7x2,048-to-512 INT8 F(2x2) in the streaming order with KEEP clear, array busy | none | 29.70% of 892,228 cycles | `make perf` |
-| 112x112x64-to-64 FP16 stride-2 F(2x2) with PAD, cycles and array busy | none | 390,361, 100.00% | `make perf` |
-| 112x112x64-to-64 INT8 stride-2 F(2x2) at an IN row pitch of 4 modulo 16, cycles and array busy | none | 197,754, 50.00% | `make perf` |
-| 14x14x512-to-7x7x512 INT8 stride 2, cycles and array busy: stride-2 F(2x2), direct | none | 420,922, 36.00%; 488,032, 54.43% | `make perf-deep` |
+| 112x112x64-to-64 FP16 stride-2 F(2x2) with PAD, cycles and array busy | none | 390,186, 100.00% | `make perf` |
+| 112x112x64-to-64 INT8 stride-2 F(2x2) at an IN row pitch of 4 modulo 16, cycles and array busy | none | 197,790, 50.00% | `make perf` |
+| 14x14x512-to-7x7x512 INT8 stride 2, cycles and array busy: stride-2 F(2x2), direct | none | 420,943, 36.00%; 488,032, 54.43% | `make perf-deep` |
 
 The requirements set no figure for stride-2 F(2x2). The two targets given
 for the 112x112x64-to-64 layer are the design's own aims, which `make perf`
