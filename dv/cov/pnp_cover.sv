@@ -36,6 +36,9 @@ module pnp_cover
     input slot_state_e [SLOTS-1:0] i_slot_state
 );
 
+  // Scratchpad byte address in IN_ADDR and OUT_ADDR
+  localparam int unsigned SPAD_BYTE_W = 20;
+
   // Tile size of the starting layer
   logic [TILE_W-1:0] tile_w_mask;
   logic [TILE_W-1:0] tile_h_mask;
@@ -61,6 +64,76 @@ module pnp_cover
 
   assign int8_start = i_layer_start && !i_layer_cfg.fp16;
   assign fp16_start = i_layer_start && i_layer_cfg.fp16;
+
+  // Stride-2 Winograd geometry from the descriptor
+  logic wino_s2_start;
+  logic [DIM_W:0] wino_s2_padded_w;
+  logic [DIM_W:0] wino_s2_padded_h;
+  logic [DIM_W:0] wino_s2_out_w;
+  logic [DIM_W:0] wino_s2_out_h;
+  logic [DIM_W:0] wino_s2_tile_cols;
+  logic wino_s2_narrow_w;
+  logic wino_s2_narrow_h;
+  logic wino_s2_strips;
+
+  assign wino_s2_start = i_layer_start && i_layer_desc.mode == MODE_WINO2 && i_layer_desc.stride2;
+
+  always_comb begin
+    wino_s2_padded_w = (DIM_W + 1)'(i_layer_desc.in_w) + (i_layer_desc.pad ? 2 : 0);
+    wino_s2_padded_h = (DIM_W + 1)'(i_layer_desc.in_h) + (i_layer_desc.pad ? 2 : 0);
+    wino_s2_out_w = ((wino_s2_padded_w - 3) >> 1) + 1;
+    wino_s2_out_h = ((wino_s2_padded_h - 3) >> 1) + 1;
+    wino_s2_tile_cols = (wino_s2_out_w + 2) / 3;
+
+    // Effective image narrower or shorter than the input
+    wino_s2_narrow_w = 2 * wino_s2_out_w + 1 - (i_layer_desc.pad ? 1 : 0) <
+        (DIM_W + 1)'(i_layer_desc.in_w);
+    wino_s2_narrow_h = 2 * wino_s2_out_h + 1 - (i_layer_desc.pad ? 1 : 0) <
+        (DIM_W + 1)'(i_layer_desc.in_h);
+
+    wino_s2_strips = i_layer_desc.strip_tiles != '0 &&
+        (DIM_W + 1)'(i_layer_desc.strip_tiles) < wino_s2_tile_cols;
+  end
+
+  // Newest started layer, for events while it is in flight
+  logic wino_s2_layer_r;
+  logic wino_s2_layer_nxt;
+  logic spad_out_r;
+  logic spad_out_nxt;
+  logic [SPAD_BYTE_W-1:0] spad_out_addr_r;
+  logic [SPAD_BYTE_W-1:0] spad_out_addr_nxt;
+
+  always_comb begin
+    wino_s2_layer_nxt = wino_s2_layer_r;
+    spad_out_nxt = spad_out_r;
+    spad_out_addr_nxt = spad_out_addr_r;
+    if (i_layer_start) begin
+      wino_s2_layer_nxt = i_layer_desc.mode == MODE_WINO2 && i_layer_desc.stride2;
+      spad_out_nxt = i_layer_desc.dst_spad;
+      spad_out_addr_nxt = i_layer_desc.out_addr[SPAD_BYTE_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wino_s2_layer_r <= 1'b0;
+      spad_out_r <= 1'b0;
+      spad_out_addr_r <= '0;
+    end else begin
+      wino_s2_layer_r <= wino_s2_layer_nxt;
+      spad_out_r <= spad_out_nxt;
+      spad_out_addr_r <= spad_out_addr_nxt;
+    end
+  end
+
+  // Stride-2 Winograd layer in flight
+  logic wino_s2_busy;
+  logic wino_s2_writing;
+  logic wino_s2_tiling;
+
+  assign wino_s2_busy = wino_s2_layer_r && !i_seq_idle;
+  assign wino_s2_writing = wino_s2_layer_r && i_write_busy != '0;
+  assign wino_s2_tiling = i_tiler_busy && i_tiler_cfg.mode == MODE_WINO2 && i_tiler_cfg.stride2;
 
   // Modes and formats
   c_int8_direct :
@@ -98,6 +171,65 @@ module pnp_cover
   c_stride2_conv1x1 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_layer_start && i_layer_cfg.stride2 && i_layer_cfg.mode == MODE_CONV1);
+
+  // Stride-2 Winograd
+  c_stride2_wino2_int8 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) wino_s2_start && !i_layer_desc.fp16);
+  c_stride2_wino2_fp16 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) wino_s2_start && i_layer_desc.fp16);
+  c_stride2_wino2_pad :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) wino_s2_start && i_layer_desc.pad);
+  c_stride2_wino2_no_pad :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) wino_s2_start && !i_layer_desc.pad);
+  c_stride2_wino2_narrow_w :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) wino_s2_start && wino_s2_narrow_w);
+  c_stride2_wino2_narrow_h :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) wino_s2_start && wino_s2_narrow_h);
+  c_stride2_wino2_fp16_narrow :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      wino_s2_start && i_layer_desc.fp16 && (wino_s2_narrow_w || wino_s2_narrow_h));
+  c_stride2_wino2_partial_right :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) wino_s2_start && wino_s2_out_w % 3 != 0);
+  c_stride2_wino2_partial_bottom :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) wino_s2_start && wino_s2_out_h % 3 != 0);
+  c_stride2_wino2_out_width_one :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) wino_s2_start && wino_s2_out_w == 1);
+  c_stride2_wino2_out_height_one :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) wino_s2_start && wino_s2_out_h == 1);
+  c_stride2_wino2_odd_tiles :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      wino_s2_start && !i_layer_desc.fp16 && wino_s2_tile_cols[0]);
+  c_stride2_wino2_zero_point_pad :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      wino_s2_start && !i_layer_desc.fp16 && i_layer_desc.pad && i_layer_desc.post.zp_in != '0);
+  c_stride2_wino2_residual :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) wino_s2_start && i_layer_desc.post.res_en);
+  c_stride2_wino2_strips :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) wino_s2_start && wino_s2_strips);
+  c_stride2_wino2_src_spad :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      wino_s2_start && i_layer_desc.src_spad && spad_out_r &&
+      i_layer_desc.in_addr[SPAD_BYTE_W-1:0] == spad_out_addr_r);
+  c_stride2_wino2_bands :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) wino_s2_tiling && i_band_tr0 != '0);
+  c_stride2_wino2_weight_groups :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) wino_s2_tiling && i_group_ob0 != '0);
+  c_stride2_wino2_stream_chunks :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      wino_s2_tiling && i_tiler_cfg.stream && !i_tiler_cfg.keep && i_chunk_ib0 != '0);
+  c_stride2_wino2_stream_keep :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      wino_s2_tiling && i_tiler_cfg.stream && i_tiler_cfg.keep && i_chunk_ib0 != '0);
+  c_stride2_wino2_abort :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $rose(i_abort) && wino_s2_busy);
+  c_stride2_wino2_abort_writes :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $rose(i_abort) && wino_s2_writing);
+  c_stride2_wino2_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dma_err_valid && wino_s2_layer_r && i_dma_err_code inside {ERR_RD_SLVERR, ERR_RD_DECERR,
+      ERR_WR_SLVERR, ERR_WR_DECERR});
+  c_stride2_wino2_reset :
+  cover property (@(posedge i_clk) (i_rst_n && wino_s2_busy) ##1 !i_rst_n);
 
   // Post-processing
   c_pool_max :
