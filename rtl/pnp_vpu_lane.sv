@@ -3,8 +3,14 @@
 module pnp_vpu_lane
   import pnp_pkg::*;
 #(
-    localparam int unsigned CORR_W  = 35,
-    localparam int unsigned CLAMP_W = 34
+    localparam int unsigned CORR_W = 35,
+    localparam int unsigned CLAMP_W = 34,
+    localparam int unsigned ADD_LOW_W = 16,
+    localparam int unsigned SUM_HIGH_W = ACC_W + 1 - ADD_LOW_W,
+    localparam int unsigned MID_HIGH_W = 34 - ADD_LOW_W,
+    localparam int unsigned HI_HIGH_W = 33 - ADD_LOW_W,
+    localparam int unsigned ADD_HIGH_W = CLAMP_W + 1 - ADD_LOW_W,
+    localparam int unsigned OUT_HIGH_W = 33 - ADD_LOW_W
 ) (
     input logic i_clk,
     input logic signed [ACC_W-1:0] i_acc,
@@ -36,7 +42,12 @@ module pnp_vpu_lane
   localparam logic signed [64:0] CLAMP_MIN = -(65'sd1 <<< (CLAMP_W - 1));
 
   // Zero-point term and bias
-  logic signed [ACC_W:0] sum_r;
+  logic [ADD_LOW_W:0] sum_low;
+  logic [ADD_LOW_W-1:0] sum_low_r;
+  logic sum_carry_r;
+  (* keep = "true" *) logic [SUM_HIGH_W-1:0] sum_high_r;
+  (* keep = "true" *) logic [SUM_HIGH_W-1:0] sum_high_inc_r;
+  logic signed [ACC_W:0] sum;
   logic signed [8:0] res_diff_r;
 
   // Requantization product in 16-bit pieces
@@ -47,8 +58,14 @@ module pnp_vpu_lane
   logic signed [31:0] pp_hh_r;
   logic [31:0] pp_ll_d_r;
   logic signed [31:0] pp_hh_d_r;
+  logic [ADD_LOW_W:0] mid_low;
+  (* keep = "true" *) logic [MID_HIGH_W-1:0] mid_high;
+  (* keep = "true" *) logic [MID_HIGH_W-1:0] mid_high_inc;
   logic signed [33:0] mid_r;
   logic [32:0] lo_r;
+  logic [ADD_LOW_W:0] hi_low;
+  (* keep = "true" *) logic [HI_HIGH_W-1:0] hi_high;
+  (* keep = "true" *) logic [HI_HIGH_W-1:0] hi_high_inc;
   logic signed [32:0] hi_r;
   logic signed [63:0] prod_r;
   clamp_t q_r;
@@ -62,7 +79,13 @@ module pnp_vpu_lane
   clamp_t res_r[4];
 
   // Residual add, activation and output
-  logic signed [CLAMP_W:0] y_sum_r;
+  logic [ADD_LOW_W:0] y_low;
+  logic signed [ADD_HIGH_W-1:0] y_upper;
+  logic signed [ADD_HIGH_W-1:0] res_upper;
+  logic [ADD_LOW_W-1:0] y_low_r;
+  logic y_carry_r;
+  (* keep = "true" *) logic [ADD_HIGH_W-1:0] y_high_r;
+  (* keep = "true" *) logic [ADD_HIGH_W-1:0] y_high_inc_r;
   logic signed [31:0] y_res_r;
   logic signed [32:0] leaky_lo_r;
   logic signed [31:0] leaky_hi_r;
@@ -72,7 +95,12 @@ module pnp_vpu_lane
   logic signed [31:0] relu;
   logic signed [31:0] leaky;
   logic signed [31:0] y_act_r;
-  logic signed [32:0] out_sum_r;
+  logic [ADD_LOW_W:0] out_low;
+  logic [ADD_LOW_W-1:0] out_low_r;
+  logic out_carry_r;
+  (* keep = "true" *) logic [OUT_HIGH_W-1:0] out_high_r;
+  (* keep = "true" *) logic [OUT_HIGH_W-1:0] out_high_inc_r;
+  logic signed [32:0] out_sum;
   logic keep_r;
   logic signed [7:0] q_out_r;
   logic signed [7:0] q_wait_r[3];
@@ -105,18 +133,29 @@ module pnp_vpu_lane
     return 32'(value);
   endfunction
 
-  // Stage 1: zero-point term and bias, residual zero point
+  // Stage 1: zero-point term and bias by carry select, residual zero point.
+  // Every wide add below is split at bit 16 with both upper halves held under
+  // keep, or synthesis merges them into one adder behind the low carry and
+  // builds it as a ripple chain across the full width.
+  assign sum_low = {1'b0, i_acc[ADD_LOW_W-1:0]} + {1'b0, i_corr[ADD_LOW_W-1:0]};
+
   always_ff @(posedge i_clk) begin
-    sum_r <= (ACC_W + 1)'(i_acc) + (ACC_W + 1)'(i_corr);
+    sum_low_r <= sum_low[ADD_LOW_W-1:0];
+    sum_carry_r <= sum_low[ADD_LOW_W];
+    sum_high_r <= SUM_HIGH_W'(i_acc >>> ADD_LOW_W) + SUM_HIGH_W'(i_corr >>> ADD_LOW_W);
+    sum_high_inc_r <= SUM_HIGH_W'(i_acc >>> ADD_LOW_W) + SUM_HIGH_W'(i_corr >>> ADD_LOW_W) +
+        SUM_HIGH_W'(1);
     res_diff_r <= 9'(i_res) - 9'(i_zp_res);
   end
 
-  // Stage 2: saturate, residual partial products
+  // Stage 2: pick the upper half and saturate, residual partial products
+  assign sum = {sum_carry_r ? sum_high_inc_r : sum_high_r, sum_low_r};
+
   always_ff @(posedge i_clk) begin
-    if (sum_r[ACC_W:31] != {(ACC_W - 30) {sum_r[ACC_W]}}) begin
-      t_r <= sum_r[ACC_W] ? INT32_MIN : INT32_MAX;
+    if (sum[ACC_W:31] != {(ACC_W - 30) {sum[ACC_W]}}) begin
+      t_r <= sum[ACC_W] ? INT32_MIN : INT32_MAX;
     end else begin
-      t_r <= 32'(sum_r);
+      t_r <= 32'(sum);
     end
     res_lo_r <= 26'(res_diff_r) * $signed({1'b0, i_res_mult[15:0]});
     res_hi_r <= 25'(res_diff_r) * 25'($signed(i_res_mult[31:16]));
@@ -131,18 +170,28 @@ module pnp_vpu_lane
     res_prod_r <= (41'(res_hi_r) <<< 16) + 41'(res_lo_r);
   end
 
-  // Stage 4: middle terms, residual rounding shift
+  // Stage 4: middle terms by carry select, residual rounding shift
+  assign mid_low = {1'b0, pp_lh_r[ADD_LOW_W-1:0]} + {1'b0, pp_hl_r[ADD_LOW_W-1:0]};
+  assign mid_high = MID_HIGH_W'(pp_lh_r >>> ADD_LOW_W) + MID_HIGH_W'(pp_hl_r >>> ADD_LOW_W);
+  assign mid_high_inc = MID_HIGH_W'(pp_lh_r >>> ADD_LOW_W) + MID_HIGH_W'(pp_hl_r >>> ADD_LOW_W) +
+      MID_HIGH_W'(1);
+
   always_ff @(posedge i_clk) begin
-    mid_r <= 34'(pp_lh_r) + 34'(pp_hl_r);
+    mid_r <= {mid_low[ADD_LOW_W] ? mid_high_inc : mid_high, mid_low[ADD_LOW_W-1:0]};
     pp_ll_d_r <= pp_ll_r;
     pp_hh_d_r <= pp_hh_r;
     res_q_r <= shift_clamp(65'(res_prod_r), i_res_shift_first);
   end
 
-  // Stage 5: low and high halves
+  // Stage 5: low and high halves, the high one by carry select
+  assign hi_low = {1'b0, pp_hh_d_r[ADD_LOW_W-1:0]} + {1'b0, mid_r[2*ADD_LOW_W-1:ADD_LOW_W]};
+  assign hi_high = HI_HIGH_W'(pp_hh_d_r >>> ADD_LOW_W) + HI_HIGH_W'(mid_r >>> (2 * ADD_LOW_W));
+  assign hi_high_inc = HI_HIGH_W'(pp_hh_d_r >>> ADD_LOW_W) +
+      HI_HIGH_W'(mid_r >>> (2 * ADD_LOW_W)) + HI_HIGH_W'(1);
+
   always_ff @(posedge i_clk) begin
     lo_r <= 33'(pp_ll_d_r) + {1'b0, mid_r[15:0], 16'b0};
-    hi_r <= 33'(pp_hh_d_r) + 33'(mid_r >>> 16);
+    hi_r <= {hi_low[ADD_LOW_W] ? hi_high_inc : hi_high, hi_low[ADD_LOW_W-1:0]};
     res_r[0] <= round_last(res_q_r, i_res_shift_last);
   end
 
@@ -160,11 +209,22 @@ module pnp_vpu_lane
     res_r[3] <= i_res_en ? res_r[2] : '0;
   end
 
-  // Stages 9 and 10: residual add, then saturation. Without a residual the
-  // term is zero, and a value already in the int32 range passes unchanged.
+  // Stage 9: residual add by carry select
+  assign y_low = {1'b0, y_r[ADD_LOW_W-1:0]} + {1'b0, res_r[3][ADD_LOW_W-1:0]};
+  assign y_upper = ADD_HIGH_W'(y_r >>> ADD_LOW_W);
+  assign res_upper = ADD_HIGH_W'(res_r[3] >>> ADD_LOW_W);
+
   always_ff @(posedge i_clk) begin
-    y_sum_r <= (CLAMP_W + 1)'(y_r) + (CLAMP_W + 1)'(res_r[3]);
-    y_res_r <= sat32(y_sum_r);
+    y_low_r <= y_low[ADD_LOW_W-1:0];
+    y_carry_r <= y_low[ADD_LOW_W];
+    y_high_r <= y_upper + res_upper;
+    y_high_inc_r <= y_upper + res_upper + ADD_HIGH_W'(1);
+  end
+
+  // Stage 10: pick the upper half and saturate. Without a residual the term is
+  // zero, and a value already in the int32 range passes unchanged.
+  always_ff @(posedge i_clk) begin
+    y_res_r <= sat32({y_carry_r ? y_high_inc_r : y_high_r, y_low_r});
   end
 
   // Stages 11 to 13: leaky slope product and its rounding shift
@@ -191,22 +251,30 @@ module pnp_vpu_lane
     endcase
   end
 
-  // Stage 15: output zero point
+  // Stage 15: output zero point by carry select
+  assign out_low = {1'b0, y_act_r[ADD_LOW_W-1:0]} + {1'b0, ADD_LOW_W'(i_zp_out)};
+
   always_ff @(posedge i_clk) begin
-    out_sum_r <= 33'(y_act_r) + 33'(i_zp_out);
+    out_low_r <= out_low[ADD_LOW_W-1:0];
+    out_carry_r <= out_low[ADD_LOW_W];
+    out_high_r <= OUT_HIGH_W'(y_act_r >>> ADD_LOW_W) - OUT_HIGH_W'(i_zp_out[7]);
+    out_high_inc_r <= OUT_HIGH_W'(y_act_r >>> ADD_LOW_W) - OUT_HIGH_W'(i_zp_out[7]) +
+        OUT_HIGH_W'(1);
     keep_r <= i_keep;
   end
 
-  // Stage 16: saturation
+  // Stage 16: pick the upper half and saturate
+  assign out_sum = {out_carry_r ? out_high_inc_r : out_high_r, out_low_r};
+
   always_ff @(posedge i_clk) begin
     if (!keep_r) begin
       q_out_r <= '0;
-    end else if (out_sum_r > 33'sd127) begin
+    end else if (out_sum > 33'sd127) begin
       q_out_r <= 8'sd127;
-    end else if (out_sum_r < -33'sd128) begin
+    end else if (out_sum < -33'sd128) begin
       q_out_r <= -8'sd128;
     end else begin
-      q_out_r <= 8'(out_sum_r);
+      q_out_r <= 8'(out_sum);
     end
   end
 
