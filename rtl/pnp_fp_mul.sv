@@ -14,6 +14,9 @@ module pnp_fp_mul
     output logic [31:0] o_prod
 );
 
+  localparam int unsigned JOIN_LOW_W = 24;
+  localparam int unsigned JOIN_HIGH_W = 48 - JOIN_LOW_W;
+
   typedef enum logic [1:0] {
     KIND_FINITE,
     KIND_NAN,
@@ -38,6 +41,15 @@ module pnp_fp_mul
   logic signed [9:0] s1_exp_r;
   logic s1_sign_r;
   kind_e s1_kind_r;
+
+  logic [3:0][47:0] join_term;
+  logic [47:0] first_sum;
+  logic [47:0] first_carry;
+  logic [47:0] join_sum;
+  logic [47:0] join_carry;
+  logic [JOIN_LOW_W:0] join_low;
+  (* keep = "true" *) logic [JOIN_HIGH_W-1:0] join_high;
+  (* keep = "true" *) logic [JOIN_HIGH_W-1:0] join_high_inc;
 
   logic [47:0] s2_product_r;
   logic signed [9:0] s2_exp_r;
@@ -142,11 +154,32 @@ module pnp_fp_mul
     end
   end
 
-  // Join the quarters
+  // Place the quarters at their weights
+  always_comb begin
+    for (int q = 0; q < 4; q++) begin
+      join_term[q] = 48'(s1_part_r[q]) << (6 * q);
+    end
+  end
+
+  // Reduce them to a sum and a carry word. The product fits 48 bits, so the
+  // carries out of the top bit are dropped.
+  assign first_sum = join_term[0] ^ join_term[1] ^ join_term[2];
+  assign first_carry = ((join_term[0] & join_term[1]) | (join_term[0] & join_term[2]) |
+                        (join_term[1] & join_term[2])) << 1;
+  assign join_sum = first_sum ^ first_carry ^ join_term[3];
+  assign join_carry = ((first_sum & first_carry) | (first_sum & join_term[3]) |
+                       (first_carry & join_term[3])) << 1;
+
+  // Join the quarters by carry select. Both upper halves are held under keep, or
+  // synthesis merges them into one adder behind the low carry and builds it as a
+  // ripple chain across all 48 bits.
+  assign join_low = {1'b0, join_sum[JOIN_LOW_W-1:0]} + {1'b0, join_carry[JOIN_LOW_W-1:0]};
+  assign join_high = join_sum[47:JOIN_LOW_W] + join_carry[47:JOIN_LOW_W];
+  assign join_high_inc = join_sum[47:JOIN_LOW_W] + join_carry[47:JOIN_LOW_W] + JOIN_HIGH_W'(1);
+
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      s2_product_r <= (48'(s1_part_r[3]) << 18) + (48'(s1_part_r[2]) << 12)
-          + (48'(s1_part_r[1]) << 6) + 48'(s1_part_r[0]);
+      s2_product_r <= {join_low[JOIN_LOW_W] ? join_high_inc : join_high, join_low[JOIN_LOW_W-1:0]};
       s2_exp_r <= s1_exp_r;
       s2_sign_r <= s1_sign_r;
       s2_kind_r <= s1_kind_r;
