@@ -81,7 +81,7 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Item
      - State
    * - Full-size synthesis (``make synth``) with stride-2 F(2x2)
-     - misses 400 MHz at the slow corner by 147 ps in the timing of the whole design. Two runs of ``make synth`` (6 and 8 threads) gave the same figure, 2,634,513 cells and 846,325 um2. The worst path is the INT8 post-processing lanes' residual add (``u_vpu/g_pixel[0].g_lane[3].u_lane.y_r`` to ``y_sum_r``), a 34-bit addition whose RTL did not change with stride-2 F(2x2). The post-processing's own estimate gives that unit +17.2 ps against the full period with 13.7 ps unused, so the miss comes from the longer wires of the whole-design timing, and synthesis may have built that adder as a slow chain because the unit's estimate had time to spare, as happened in the input transform's sums. Every path of the layout estimate meets the clock. Per unit (cells, um2, slack and unused share in ps): cmd 6,514, 917, +37.8, 78.7; dma 82,612, 15,709, +17.8, 48.7; spad 76,005, 452,568, +17.2, 35.7; seq 46,927, 7,103, +64.1, 93.3; itx 218,729, 28,912, +75.4, 129.4; ktx 326,943, 43,480, +69.0, 66.2; mac 991,919, 133,064, +75.8, 129.7; acc 436,613, 98,849, +73.9, 103.3; vpu 448,244, 65,723, +17.2, 13.7; and +12.1 ps for the paths of the top. This is the first attempt at the whole-design timing on this RTL. ``make gls`` passes on its netlist.
+     - misses 400 MHz at the slow corner by 47 ps in the timing of the whole design, in one run of ``make synth`` on 6 threads, with 2,647,595 cells and 847,473 um2. The worst path is a 16x16 partial product of the INT8 post-processing lanes' requantization (``u_vpu/g_pixel[0].g_lane[1].u_lane.t_r`` to ``pp_hl_r``). In that RTL the lanes' zero-point, residual and output zero-point adds and the middle and high terms of the requantization product are split by carry select, and the FP32 multipliers of the FP16 lanes join their quarter products by carry save and carry select. Before those changes ``make synth`` missed by 147 ps at the residual add (``y_r`` to ``y_sum_r``). With the residual add split alone it missed by 144 ps in the FP16 lanes' leaky slope multiplier (``u_leaky.s1_part_r`` to ``s2_product_r``), and with that multiplier and the output zero-point add split as well it missed by 45 ps at the zero-point add (``corr_r`` to ``sum_r``). Each of those runs was made once. No path of the layout estimate fails in any of these runs, and the post-processing's own estimate gives that unit +19.5 ps against the full period with 13.8 ps unused in the last run. The misses come from the whole-design timing, with its longer wires and less repair, which fails a different wide adder or multiplier of that unit after each change. Per unit (cells, um2, slack and unused share in ps): cmd 6,514, 917, +37.8, 78.7; dma 82,612, 15,709, +17.8, 48.7; spad 76,005, 452,568, +17.2, 35.7; seq 46,927, 7,103, +64.1, 93.3; itx 218,729, 28,912, +75.4, 129.4; ktx 326,943, 43,480, +69.0, 66.2; mac 991,919, 133,064, +75.8, 129.7; acc 430,640, 98,262, +82.9, 103.3; vpu 467,299, 67,459, +19.5, 13.8; and +12.0 ps for the paths of the top. No clock was relaxed and no exception added. ``make gls`` was not run on this netlist.
    * - Full-size synthesis (``make synth``) on the release 1.0 RTL
      - meets 400 MHz at the slow corner on that RTL, with 6 ps to spare in the timing of the whole design. The first run of ``make synth`` on that RTL, in an empty build folder on 6 threads, gave a whole-design slack of +6 ps, 2,599,694 cells and 842,215 um2, and took 12.5 minutes on the shared machine at a load average of about 26, with a peak of 5.8 GB. A second run in another empty build folder gave the same figures and wrote the same netlist and the same estimate, cell, border and endpoint reports, byte for byte, so the spread between the runs is 0 ps. It took 3.7 minutes at a lower load, with a peak of 5.9 GB. The nine units are synthesized apart and the whole design is timed across the unit borders. Synthesis aims at 94% of the period, and every slack here is read against the full 2,500 ps. The worst path of the whole-design timing lies in the INT8 post-processing lanes, at the residual add (``u_vpu/g_pixel[0].g_lane[4].u_lane.res_r`` to ``y_sum_r``). Synthesis names only the worst path of that timing, so no endpoint of it fails, but how close the next ones come is not known. Its timing with ideal clocks and no repair lists endpoints down to -318 ps, but it ranks them otherwise, as the run below shows, so it does not stand in for that list. Every path that the layout estimate lists (134, the latest of each kind in each unit and across the borders) meets the clock against its unit's own unused share of the period, and the closest is the command processor's ``o_ring_mask`` into the sequencer, with +12.0 ps. On the RTL before the input transform's carry-select sums, two runs in empty build folders both gave -52 ps, 2,572,711 cells and 839,313 um2, with the same netlist and reports byte for byte (a spread of 0 ps), in 8.0 and 4.6 minutes and at most 6.2 GB. Their worst path of the whole-design timing lay in the FP16 input transform's lanes, in the row stage of (B^T d) B (``u_itx/u_fp.g_lane[0].u_lane.t_r`` to ``v_r``), which had +62.8 ps in the input transform's own estimate. That endpoint was not among the 200 worst endpoints of the timing with ideal clocks, which reached -197 ps and lay in the MAC array, the accumulator and the post-processing. On the RTL before the post-processing's last change, a run of ``make synth`` in an empty build folder gave a whole-design slack of -121 ps, 2,590,000 cells and 841,515 um2, with the worst path in the first stage of the FP16 lanes' leaky slope multiplier (``u_vpu/g_fp_lane[7].u_fp_lane.leaky_r`` to ``u_leaky.s1_part_r``). In the post-processing's own estimate that stage's latest path (lane 2) had +18.6 ps against the full period. That path ran through a chain of 25 full adders behind the slope bits, whose first gates drove 9 to 13 fF each. Since the lanes take their slope, scale and residual scale unpacked and tripled a stage ahead, no first stage of those multipliers is among the post-processing's latest paths in the estimate, nor among the 200 worst endpoints of the timing with ideal clocks. Synthesis leaves the buffering of two nets that drive many register data pins to layout, such as the one to the prepared slope register ``u_leaky.g_b_ahead.b_op_r`` (16 pins). That run on the earlier RTL was made once, so it has no spread of its own. No clock was relaxed and no exception added.
    * - Per unit in the full-size run
@@ -292,6 +292,9 @@ Notes on the rows:
    its lane or pixel count (``LANES`` and ``DRAIN_PX`` are constants of the
    shared package), so it has no reduced size from the same RTL. Its proof
    took 11.6 minutes with a peak of 11.6 GB, inside the budget of 10,800 s.
+   The row is of the RTL before the INT8 lanes' adds and the FP32
+   multipliers' quarter join went to carry select, and the current RTL of
+   the post-processing has not been laid out or proved.
    Earlier layouts of older RTL took up to 48.6 minutes and 6.5 GB on a
    loaded machine, and one was ended by the out-of-memory killer in clock
    tree synthesis while other jobs held most of the memory.
