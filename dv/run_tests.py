@@ -101,13 +101,51 @@ def wall_limit(case, rate=SIM_RATE, floor=LIMIT_FLOOR, unbudgeted=LIMIT_UNBUDGET
     return max(floor, floor + cycles / rate)
 
 
-def run_limited(cmd, cwd, timeout):
+STOPPED_NOTE = "stopped because another case failed first"
+
+
+class Sessions:
+    """Sessions of the cases that are running, so that all of them can be stopped at once."""
+
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.running = set()
+        self.stopped = False
+
+    def add(self, proc):
+        """Register a started case; stop it at once if the others were stopped already."""
+        with self.lock:
+            self.running.add(proc)
+            stopped = self.stopped
+        if stopped:
+            kill_session(proc)
+        return not stopped
+
+    def remove(self, proc):
+        with self.lock:
+            self.running.discard(proc)
+
+    def stop_all(self):
+        with self.lock:
+            self.stopped = True
+            running = list(self.running)
+        for proc in running:
+            kill_session(proc)
+
+
+def kill_session(proc):
+    with contextlib.suppress(ProcessLookupError):
+        os.killpg(proc.pid, signal.SIGKILL)
+
+
+def run_limited(cmd, cwd, timeout, sessions=None):
     """Run cmd in a session of its own, stopped after timeout seconds.
 
     Returns (exit status, or None when the limit was hit, output, processor
     seconds). The processor time counts every thread and every child that the
     command waited for, so it stays near the run time on an idle machine
-    whatever the load."""
+    whatever the load. A run that sessions stops ends with STOPPED_NOTE in
+    its output."""
     proc = subprocess.Popen(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                             text=True, errors="replace", start_new_session=True)
     lock = threading.Lock()
@@ -118,27 +156,32 @@ def run_limited(cmd, cwd, timeout):
         with lock:
             if not state["done"]:
                 state["hit"] = True
-                with contextlib.suppress(ProcessLookupError):
-                    os.killpg(proc.pid, signal.SIGKILL)
+                kill_session(proc)
 
     timer = threading.Timer(timeout, stop)
     timer.daemon = True
     timer.start()
+    if sessions is not None:
+        sessions.add(proc)
     text = proc.stdout.read()
     proc.stdout.close()
     _, status, usage = os.wait4(proc.pid, 0)
     with lock:
         state["done"] = True
     timer.cancel()
+    if sessions is not None:
+        sessions.remove(proc)
+        if sessions.stopped and status != 0:
+            text += f"\n{STOPPED_NOTE}\n"
     proc.returncode = os.waitstatus_to_exitcode(status)
     return (None if state["hit"] else proc.returncode), text, usage.ru_utime + usage.ru_stime
 
 
-def run_case(case, template, outdir, timeout, budget=None, stop=None):
+def run_case(case, template, outdir, timeout, budget=None, stop=None, sessions=None):
     """Run one case in a slot of the budget; timeout is its wall-clock limit in seconds.
 
     Returns (name, ok, seconds, log, processor seconds), or None when stop was
-    set before a slot came free."""
+    set before a slot came free or sessions stopped the run."""
     name, flist, top, dut, seed, args = case
     # Give each case a folder of its own for the files its testbench writes, so
     # that two runs of one case on the machine never share a file
@@ -151,13 +194,15 @@ def run_case(case, template, outdir, timeout, budget=None, stop=None):
             return None
         os.makedirs(files, exist_ok=True)
         start = time.time()
-        code, text, cpu = run_limited(shlex.split(cmd), ROOT, timeout)
+        code, text, cpu = run_limited(shlex.split(cmd), ROOT, timeout, sessions)
         secs = time.time() - start
     if code is None:
         text += f"\nwall-clock limit of {timeout:.0f} s hit\n"
     with open(log, "w") as handle:
         handle.write(cmd + "\n" + text)
     shutil.rmtree(files, ignore_errors=True)
+    if code != 0 and text.endswith(f"{STOPPED_NOTE}\n"):
+        return None
     ok = code == 0 and PASS_MARK in text and not any(m in text for m in FAIL_MARKS)
     return name, ok, secs, log, cpu
 
@@ -189,7 +234,7 @@ def main():
     parser.add_argument("--beside", default="",
                         help="a command run in a slot beside the cases, whose failure fails the run")
     parser.add_argument("--stop-on-fail", action="store_true",
-                        help="start no further case after the first unexpected failure")
+                        help="after the first unexpected failure, start no further case and stop those running")
     opts = parser.parse_args()
     template = os.environ.get("SIM_CMD")
     if not template:
@@ -228,8 +273,10 @@ def main():
     used = {}
     passed = failed = xfail = xpass = 0
     stop = threading.Event()
+    sessions = Sessions() if opts.stop_on_fail else None
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        futures = [pool.submit(run_case, c, template, outdir, opts.timeout or wall_limit(c), budget, stop)
+        futures = [pool.submit(run_case, c, template, outdir, opts.timeout or wall_limit(c), budget, stop,
+                               sessions)
                    for c in cases]
         for future in concurrent.futures.as_completed(futures):
             if future.cancelled() or future.result() is None:
@@ -256,6 +303,7 @@ def main():
                 stop.set()
                 for other in futures:
                     other.cancel()
+                sessions.stop_all()
     beside_ok = True
     if beside:
         proc = beside.result()
@@ -269,7 +317,7 @@ def main():
         json.dump(times, handle, indent=1, sort_keys=True)
     skipped = len(cases) - len(ran)
     if skipped:
-        print(f"stopped after the first failure: {skipped} cases not run")
+        print(f"stopped after the first failure: {skipped} cases not run or not finished")
 
     # List the slowest cases with their limits. The processor time stands for
     # the run time on an idle machine, against which the limit's margin is given.
