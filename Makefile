@@ -57,9 +57,11 @@ elab:
 # Units whose own tests pass; their rows of the mutant table run in CI
 MUTANT_UNITS := pnp_cmd,pnp_dma,pnp_spad,pnp_seq,pnp_itx,pnp_ktx,pnp_mac,pnp_acc,pnp_vpu,pnp_fp
 
-mutants:
+# Each mutant runs its cases one at a time, because the first failure ends its
+# run and a case started beside it would be wasted
+mutants: cases
 	SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --out $(BUILD)/mutants \
-		--jobs 4 --test-jobs 2
+		--cases-from $(BUILD)/cases --cases-from $(BUILD)/itx_cases --jobs 6 --test-jobs 1
 
 clean:
 	rm -rf $(BUILD)

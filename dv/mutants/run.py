@@ -39,6 +39,9 @@ def main():
     parser.add_argument("--rev", default="", help="run on this commit instead of the checkout, as HEAD")
     parser.add_argument("--overlay", action="append", default=[],
                         help="with --rev, a file or folder taken from the checkout instead, as dv/itx")
+    parser.add_argument("--cases-from", action="append", default=[],
+                        help="a folder of generated cases to link into every copy as build/NAME, "
+                             "instead of generating them again (not with --rev)")
     parser.add_argument("--jobs", type=int, default=1, help="mutants run at once")
     parser.add_argument("--test-jobs", type=int, default=os.cpu_count() or 2,
                         help="simulations at once within one mutant")
@@ -100,13 +103,36 @@ def run_all(opts, budget):
             cmd.append("--stop-on-fail")
         return subprocess.run(cmd, cwd=work, capture_output=True, text=True)
 
-    # Generate the test cases once, because the mutants change only the RTL
+    # Generate the test cases once, because the mutants change only the RTL. The
+    # checkout's own cases serve when they were generated from the same tree.
     base = os.path.join(ROOT, opts.out, "base")
     copy_tree(base)
-    print("mutants: generating the test cases", flush=True)
-    with budget.take():
-        subprocess.run(["make", "-s", "cases", "BUILD=build"], cwd=base, check=True, stdout=subprocess.DEVNULL)
-    cases = [n for n in os.listdir(os.path.join(base, "build")) if n not in ("test", "base")]
+    generated = {}
+    if opts.cases_from and not opts.rev:
+        for folder in opts.cases_from:
+            source = os.path.join(ROOT, folder)
+            if not os.path.isdir(source):
+                sys.exit(f"mutants: {folder} is missing; generate the cases first")
+            generated[os.path.basename(os.path.normpath(folder))] = source
+        print(f"mutants: the generated cases of {', '.join(opts.cases_from)}, linked into every copy", flush=True)
+    else:
+        print("mutants: generating the test cases", flush=True)
+        with budget.take():
+            subprocess.run(["make", "-s", "cases", "BUILD=build"], cwd=base, check=True,
+                           stdout=subprocess.DEVNULL)
+        for name in os.listdir(os.path.join(base, "build")):
+            if name not in ("test", "base"):
+                generated[name] = os.path.join(base, "build", name)
+
+    # Link the cases, which no run writes, rather than copying them for every mutant
+    def add_cases(work):
+        os.makedirs(os.path.join(work, "build"), exist_ok=True)
+        for name, source in generated.items():
+            link = os.path.join(work, "build", name)
+            if os.path.abspath(link) != os.path.abspath(source):
+                os.symlink(source, link)
+
+    add_cases(base)
 
     # A failure counts as a kill only if the same case passes on the unchanged
     # design. Each case that failed on a mutant runs there once, when first needed,
@@ -122,14 +148,15 @@ def run_all(opts, budget):
                 proc = run_tests(base, test, only=case, out=f"build/base/{case}")
                 entry["passed"] = proc.returncode == 0 and re.search(rf"^PASS +{re.escape(case)} ",
                                                                      proc.stdout, re.M) is not None
-                print(f"{'PASS' if entry['passed'] else 'FAIL':8} {case} on the unchanged design", flush=True)
+                used = re.search(r"^test: (\d+) s of processor time", proc.stdout, re.M)
+                print(f"{'PASS' if entry['passed'] else 'FAIL':8} {case} on the unchanged design "
+                      f"({used.group(1) if used else '?'} s of processor time)", flush=True)
         return entry["passed"]
 
     def run(row):
         work = os.path.join(ROOT, opts.out, row["id"])
         copy_tree(work)
-        for name in cases:
-            shutil.copytree(os.path.join(base, "build", name), os.path.join(work, "build", name))
+        add_cases(work)
         target = os.path.join(work, row["file"])
         lines = open(target).read().split("\n")
         number = int(row["line"]) - 1
@@ -166,10 +193,12 @@ def run_all(opts, budget):
                         killer = f"{case} fails without the mutant"
         if state == "SURVIVED" and row["id"] in waived:
             state = "WAIVED"
+        used = re.search(r"^test: (\d+) s of processor time", proc.stdout, re.M)
+        seconds_note = f"{seconds:.0f} s, {used.group(1) if used else '?'} s of processor time"
         # Keep the copy of a mutant that was not killed for its diagnosis
         if state == "KILLED":
             shutil.rmtree(work, ignore_errors=True)
-        return state, f"{seconds:.0f} s" + (f", {killer}" if killer else "")
+        return state, seconds_note + (f", {killer}" if killer else "")
 
     # Run the mutants, at most opts.jobs at a time, each on its own copy
     states = {}
