@@ -238,12 +238,25 @@ def build(key, outdir, jobs, reuse=False):
     return binary if ok else None, time.time() - start, cpu, log
 
 
+def data_current(dat, case):
+    """Whether the coverage data of a case is newer than every input of its run."""
+    if not os.path.exists(dat):
+        return False
+    inputs = [case[1], SCOPE_FILE, COVER_FILE] + flat_sources(case[1])
+    folder = run_tests.case_folder(case)
+    if folder:
+        inputs += [os.path.join(path, name) for path, _, names in os.walk(folder) for name in names]
+    made = os.path.getmtime(dat)
+    return all(os.path.exists(os.path.join(ROOT, name)) and os.path.getmtime(os.path.join(ROOT, name)) < made
+               for name in inputs)
+
+
 def load_times(path):
     try:
         times = json.load(open(path))
     except (OSError, ValueError):
         times = {}
-    return {key: times.get(key, {}) for key in ("builds", "build_cpu", "cases", "cpu")}
+    return {key: times.get(key, {}) for key in ("builds", "build_cpu", "cases", "cpu", "passed")}
 
 
 def main():
@@ -263,6 +276,9 @@ def main():
                         help=f"run every case, not only those of {CASE_LIST}")
     parser.add_argument("--reuse", action="store_true",
                         help="keep each build of the last run that is newer than its sources")
+    parser.add_argument("--resume", action="store_true",
+                        help="keep the data of each case that passed in the last run in the same output "
+                             "folder, and run only the others (with --reuse, a stopped run goes on)")
     parser.add_argument("--target", type=float, default=90.0)
     opts = parser.parse_args()
     started = time.time()
@@ -270,7 +286,8 @@ def main():
     outdir = os.path.join(ROOT, opts.out)
     datadir = os.path.join(outdir, "data")
     logdir = os.path.join(outdir, "logs")
-    shutil.rmtree(datadir, ignore_errors=True)
+    if not opts.resume:
+        shutil.rmtree(datadir, ignore_errors=True)
     for folder in (datadir, logdir, os.path.join(outdir, "obj")):
         os.makedirs(folder, exist_ok=True)
 
@@ -345,6 +362,8 @@ def main():
         with lock:
             new_times["cases"][name] = secs
             new_times["cpu"][name] = cpu
+            new_times["passed"][name] = ok
+            save_times()
             if ok:
                 passed.append(dat)
                 state = "XPASS" if base in known else "PASS"
@@ -354,6 +373,11 @@ def main():
                     problems.append(f"{name} failed under coverage: {os.path.relpath(log, ROOT)}")
         say(f"{state:5} {name} ({secs:.0f} s, {cpu:.0f} s of processor time)"
             + ("" if ok else f"  log: {os.path.relpath(log, ROOT)}"))
+
+    # Write the times after every case, so that a stopped run can be resumed
+    def save_times():
+        with open(times_path, "w") as handle:
+            json.dump(new_times, handle, indent=1, sort_keys=True)
 
     binaries = {}
 
@@ -379,6 +403,13 @@ def main():
         """Build the testbenches that are still missing and run the cases."""
         by_bench.clear()
         for case in round_cases:
+            # Keep the data of a case that passed in the resumed run, unless a
+            # source of its testbench or its generated inputs changed since
+            dat = os.path.join(datadir, case[0] + ".dat")
+            if opts.resume and last["passed"].get(case[0]) and data_current(dat, case):
+                passed.append(dat)
+                say(f"kept  {case[0]} from the last run")
+                continue
             by_bench.setdefault((case[1], case[2]), []).append(case)
 
         # Queue every build; each queues its cases when done. The priority is the
@@ -396,8 +427,8 @@ def main():
             jobs = max(2, budget.count // 2) if key[1] in BUILD_GUESS else 1
             pool.submit(expect + longest, jobs, build_one, key, jobs)
         pool.run()
-        with open(times_path, "w") as handle:
-            json.dump(new_times, handle, indent=1, sort_keys=True)
+        with lock:
+            save_times()
         for error in pool.errors:
             print(error)
             problems.append("the coverage runner stopped on an internal error")
