@@ -180,7 +180,8 @@ command of the steps is installed (`make tools-check`), generates the cases,
 and runs `make lint`, `make elab`, `make test`, `make formal`,
 `make coverage` and `make mutants`, all of them beside `make test` and in
 one slot budget (`build/slots`, as many slots as `nproc` reports). It closes
-with its run time, the load average and the processor time of all its steps.
+with the processor time of each step, then its run time, the load average
+and the processor time of all its steps.
 To try a clean clone as CI sees it, run `env -i PATH="$PATH" TERM=dumb
 .ci/run`. Without `HOME` it uses `build/home`.
 
@@ -188,13 +189,27 @@ On the release 1.0 RTL a run of `.ci/run` on a clean clone with an empty
 environment, alone on an 8-processor machine, passed every step in 1,406 s,
 with 10,349 s of processor time by its closing line. With stride-2 F(2x2),
 a run on a clean clone with an empty environment, on the same machine while
-it also ran layouts (load average 20 to 26), passed every step in 1,983 s.
-Its closing line gave 12,966 s of processor time, so it needs at least
-1,620 s on 8 idle processors and about 6,500 s on 2, which leaves only
-about a tenth of a two-hour CI budget. Of that, `make test` took 5,992 s for
-its 881 cases, and `make coverage` ran the 51 cases of `dv/cov/cases.list`
-and the 102 newer cases that the list does not name yet (3,185 s). The
-simulator runs on one thread, and a proof task holds two slots. The load
+it also ran layouts (load average 20 to 26), passed every step in 1,983 s,
+with 12,966 s of processor time, about 6,500 s on 2 processors against a
+two-hour CI budget. Of that, `make test` took 5,992 s for its 881 cases and
+`make coverage` 3,185 s.
+
+The latest run, on a clean clone with an empty environment while the shared
+machine also ran other jobs (load average 23 to 37), passed every
+step (888 passed, 0 failed) in 2,695 s, with 12,450 s of processor time,
+about 6,200 s on 2 processors. Its steps took:
+
+| Step | Processor time | What it spent |
+|---|---|---|
+| `make test` | 5,966 s | 5,822 s in its 881 cases, beside which the model's self-checks ran |
+| `make coverage` | 3,164 s | 13 testbench builds (1,522 s, the top level 811 s) and 153 cases: the 51 of `dv/cov/cases.list` and 102 newer ones that it does not name yet |
+| `make mutants` | 1,945 s | 1,858 s in the cases of the 53 rows and 63 s in 24 runs on the unchanged design. The two waived rows run their whole lists (681 s), and M49 and M50 (751 s) are killed only by cases late in the post-processing list |
+| `make formal` | 1,248 s | 17 proof tasks, the sequencer's 10 about 75 to 125 s each |
+| `make lint` | 72 s | |
+| `make cases` | 49 s | |
+| `make elab`, `make tools-check` | 2 s | |
+
+A simulator run holds one slot, and a proof task in prove mode two. The load
 average of a run exceeds its slots (see Known issues, Load of the CI run).
 
 ## Documents
