@@ -26,7 +26,7 @@ Weaknesses
    * - Item
      - Reason
    * - CI time on two processors
-     - the latest run of ``.ci/run`` used 12,450 s of processor time, about 6,200 s on 2 processors against the two-hour budget, against 12,966 s in the run before it. Of the changes to the CI steps, that run measured only the mutant runner's, which now runs one case at a time for each mutant and links the generated cases instead of generating them again. The README gives each step. ``make coverage`` still ran the 102 cases that ``dv/cov/cases.list`` does not name and built 13 testbenches for them (3,164 s in all). ``make coverage-select`` was started on the shared machine but got too few of its slots to run every case, so the list was not chosen again. A stopped run keeps its data and times per case, and ``make coverage-select COV_RESUME=1`` goes on from them. The last choice, before the stride-2 cases, took 51 cases on 7 testbenches at 1,315 s against 6,286 s for every case. In ``make mutants`` the two waived rows run their whole lists (681 s), and M49 and M50 are killed only by stride-2 cases near the end of the post-processing list (751 s). Every top-level case compiles the design again in the simulator, about 1.5 s for each of 393 cases, because the simulator shares no compile under the random two-state start (``tools/README.rst``).
+     - the latest run of ``.ci/run`` used 12,450 s of processor time, about 6,200 s on 2 processors against the two-hour budget, against 12,966 s in the run before it. Of the changes to the CI steps, that run measured only the mutant runner's, which now runs one case at a time for each mutant and links the generated cases instead of generating them again. The README gives each step. In that run ``make coverage`` still ran the 102 cases that ``dv/cov/cases.list`` did not name, and built 13 testbenches for them (3,164 s in all). The list has since been chosen again (55 cases on 9 testbenches), and ``make coverage`` alone on a clean clone then took 1,569 s, so a whole run would need about 10,900 s (the two figures added, not one run), about 5,400 s on 2 processors against the two-hour budget. In ``make mutants`` the two waived rows run their whole lists (681 s), and M49 and M50 are killed only by stride-2 cases near the end of the post-processing list (751 s). Every top-level case compiles the design again in the simulator, about 1.5 s for each of 393 cases, because the simulator shares no compile under the random two-state start (``tools/README.rst``).
    * - Stride-2 F(2x2) at other IN row pitches
      - the phase rows of an INT8 step fall in distinct banks only at an IN row pitch of 2 modulo 16 words. At 4 modulo 16, the pitch that suits the other modes, the 112x112x64-to-64 INT8 layer with PAD keeps the array busy in 50.00% of cycles from first to last tile (92,416 of 184,831) and takes 197,790 cycles, 1.263 times direct stride 2, against 98.31% and 0.683 times at 2 modulo 16 (``make perf``, ``measure_112x112_stride2_f2_pitch4`` and ``measure_112x112_stride2_f2``). Give a stride-2 F(2x2) layer an IN row pitch of 2 modulo 16 where its regions allow it.
    * - Stride-2 F(2x2) with a 7x7 output

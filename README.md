@@ -209,6 +209,13 @@ about 6,200 s on 2 processors. Its steps took:
 | `make cases` | 49 s | |
 | `make elab`, `make tools-check` | 2 s | |
 
+After that run the coverage list was chosen again (`make coverage-select`),
+and it now names 55 cases on 9 testbenches. `make coverage` alone on a
+clean clone, with the shared machine busy, then passed with 99.9% of lines,
+99.5% of branches and 94 of 94 cover points, in 1,569 s of processor time
+against 3,164 s in that run. A whole run was not repeated with the new list.
+Adding the two figures gives about 10,900 s, or 5,400 s on 2 processors.
+
 A simulator run holds one slot, and a proof task in prove mode two. The load
 average of a run exceeds its slots (see Known issues, Load of the CI run).
 
