@@ -26,7 +26,7 @@ Weaknesses
    * - Item
      - Reason
    * - CI time on two processors
-     - the latest run of ``.ci/run`` used 12,450 s of processor time, about 6,200 s on 2 processors against the two-hour budget, against 12,966 s in the run before it. Of the changes to the CI steps, that run measured only the mutant runner's, which now runs one case at a time for each mutant and links the generated cases instead of generating them again. The README gives each step. In that run ``make coverage`` still ran the 102 cases that ``dv/cov/cases.list`` did not name, and built 13 testbenches for them (3,164 s in all). The list has since been chosen again (55 cases on 9 testbenches), and ``make coverage`` alone on a clean clone then took 1,569 s, so a whole run would need about 10,900 s (the two figures added, not one run), about 5,400 s on 2 processors against the two-hour budget. In ``make mutants`` the two waived rows run their whole lists (681 s), and M49 and M50 are killed only by stride-2 cases near the end of the post-processing list (751 s). Every top-level case compiles the design again in the simulator, about 1.5 s for each of 393 cases, because the simulator shares no compile under the random two-state start (``tools/README.rst``).
+     - the latest run of ``.ci/run`` used 12,450 s of processor time, about 6,200 s on 2 processors against the two-hour budget, against 12,966 s in the run before it. Of the changes to the CI steps, that run measured only the mutant runner's, which now runs one case at a time for each mutant and links the generated cases instead of generating them again. The README, CI, gives each step. In that run ``make coverage`` still ran the 102 cases that ``dv/cov/cases.list`` did not name, and built 13 testbenches for them (3,164 s in all). The list has since been chosen again (55 cases on 9 testbenches), and ``make coverage`` alone on a clean clone then took 1,569 s, so a whole run would need about 10,900 s (the two figures added, not one run), about 5,400 s on 2 processors against the two-hour budget. The list was chosen before the later stride-2 cases and cover points were added, so ``make coverage`` runs those 30 cases as well, and whether the listed cases and they reach the new cover points was not measured. Should they miss one, ``make coverage`` runs every case that the list leaves out, which adds about 4,600 s of cases and the builds of their testbenches, so choose the list again. In ``make mutants`` the two waived rows run their whole lists (681 s), and M49 and M50 are killed only by stride-2 cases near the end of the post-processing list (751 s). Every top-level case compiles the design again in the simulator, about 1.5 s for each of 393 cases, because the simulator shares no compile under the random two-state start (Tool flow).
    * - Stride-2 F(2x2) at other IN row pitches
      - the phase rows of an INT8 step fall in distinct banks only at an IN row pitch of 2 modulo 16 words. At 4 modulo 16, the pitch that suits the other modes, the 112x112x64-to-64 INT8 layer with PAD keeps the array busy in 50.00% of cycles from first to last tile (92,416 of 184,831) and takes 197,790 cycles, 1.263 times direct stride 2, against 98.31% and 0.683 times at 2 modulo 16 (``make perf``, ``measure_112x112_stride2_f2_pitch4`` and ``measure_112x112_stride2_f2``). Give a stride-2 F(2x2) layer an IN row pitch of 2 modulo 16 where its regions allow it.
    * - Stride-2 F(2x2) with a 7x7 output
@@ -42,7 +42,7 @@ Weaknesses
    * - DMA short rows
      - a box of 7-pixel INT8 rows (a 7x7 image of 256 channel blocks with one pad pixel at each side) is read in 209 shared bursts but reaches only 42.5% of the read bandwidth at 150-cycle latency and 42.0% at 200 (``make dma-bw``). The realigner is the limit: each row of 10 pixels writes 5 scratchpad words in 3 chunks, one chunk a cycle, pad rows included. Write bandwidth is not measured.
    * - Load of the CI run
-     - a run of ``.ci/run`` alone on 8 processors, with a budget of 8 slots, reached a load average of 13 to 16, so some of its jobs run more threads or processes than the slots they hold. A top-level case is one of them: the simulator runs a second thread beside the simulation, so the case uses 1.3 to 1.6 processors on its one slot, while a unit testbench case uses about one. In two pairs of runs of ``random_stream_1`` on the shared machine, the case without that thread (``tools/README.rst``) used the same processor time (38 to 40 s) but took 49 to 51 s instead of 30 to 32 s, so the thread stays. Other jobs were not traced.
+     - a run of ``.ci/run`` alone on 8 processors, with a budget of 8 slots, reached a load average of 13 to 16, so some of its jobs run more threads or processes than the slots they hold. A top-level case is one of them: the simulator runs a second thread beside the simulation, so the case uses 1.3 to 1.6 processors on its one slot, while a unit testbench case uses about one. In two pairs of runs of ``random_stream_1`` on the shared machine, the case without that thread (Tool flow) used the same processor time (38 to 40 s) but took 49 to 51 s instead of 30 to 32 s, so the thread stays. Other jobs were not traced.
    * - Descriptors in flight
      - the command processor keeps at most 8 handed-over descriptors that have not completed, but the sequencer takes at most 4 started layers and holds one more, so at most 5 descriptors are in flight and the next hand-over waits.
    * - No load lookahead across layers
