@@ -1393,6 +1393,23 @@ module pnp_seq_tb;
     return sh;
   endfunction
 
+  // Record a layer's shape and descriptor
+  function automatic void place(input int idx, input shape_t sh, input int start);
+    shape_of[idx] = sh;
+    desc_tab[idx] = desc_of(sh, start);
+  endfunction
+
+  // Copy a shape with pooling or in the streaming order
+  function automatic shape_t pooled(input shape_t sh, input int pool);
+    sh.pool = pool;
+    return sh;
+  endfunction
+
+  function automatic shape_t streamed(input shape_t sh);
+    sh.stream = 1;
+    return sh;
+  endfunction
+
   // Hand one descriptor to the device
   task automatic send(input int idx, input desc_t d);
     @(negedge clk);
@@ -1402,6 +1419,33 @@ module pnp_seq_tb;
     while (!desc_ready) @(negedge clk);
     @(negedge clk);
     desc_valid = 1'b0;
+  endtask
+
+  // Wait for completed layers, then settle
+  task automatic await_done(input int count, input int settle);
+    while (done_count < count) @(posedge clk);
+    repeat (settle) @(posedge clk);
+  endtask
+
+  // Wait until a layer completes last, then settle
+  task automatic await_last(input int idx);
+    while (!(done_order.size() != 0 && done_order[done_order.size()-1] == idx)) @(posedge clk);
+    repeat (200) @(posedge clk);
+  endtask
+
+  // Check that a layer waited for an older one
+  task automatic check_waited(input int reader, input int writer, input string what,
+                              input string older);
+    if (first_load_cycle[reader] <= done_cycle[writer])
+      fail($sformatf("%s started before the %s finished", what, older));
+    else
+      $display(
+          "%s waited: first load at %0d, %s done at %0d",
+          what,
+          first_load_cycle[reader],
+          older,
+          done_cycle[writer]
+      );
   endtask
 
   task automatic run_layers(input shape_t list[$]);
@@ -1416,8 +1460,7 @@ module pnp_seq_tb;
       $display("sending layer %0d", idx);
       send(idx, desc_tab[idx]);
     end
-    while (done_count < base + list.size()) @(posedge clk);
-    repeat (200) @(posedge clk);
+    await_done(base + list.size(), 200);
     foreach (list[n]) begin
       check_layer(base + n);
       if (done_order[base+n] != base + n) fail("descriptors completed out of order");
@@ -1460,29 +1503,14 @@ module pnp_seq_tb;
 
   // Pooling, with odd tile counts per row
   task automatic test_pool();
-    shape_t l  [$];
-    shape_t sh;
-    sh = mk(MODE_WINO2, 14, 14, 8, 8, 1, 0, 2, 1);
-    sh.pool = 1;
-    l.push_back(sh);
-    sh = mk(MODE_WINO2, 10, 9, 8, 8, 1, 0, 3, 1);
-    sh.pool = 2;
-    l.push_back(sh);
-    sh = mk(MODE_WINO2, 26, 6, 8, 16, 1, 0, 1, 2);
-    sh.pool = 1;
-    l.push_back(sh);
-    sh = mk(MODE_DIRECT, 70, 5, 8, 8, 1, 0, 2, 1);
-    sh.pool = 1;
-    l.push_back(sh);
-    sh = mk(MODE_DIRECT, 208, 6, 8, 8, 1, 0, 4, 1);
-    sh.pool = 2;
-    l.push_back(sh);
-    sh = mk(MODE_DIRECT, 530, 4, 8, 8, 1, 0, 2, 1);
-    sh.pool = 1;
-    l.push_back(sh);
-    sh = mk(MODE_CONV1, 112, 7, 8, 8, 0, 0, 2, 1);
-    sh.pool = 1;
-    l.push_back(sh);
+    shape_t l[$];
+    l.push_back(pooled(mk(MODE_WINO2, 14, 14, 8, 8, 1, 0, 2, 1), 1));
+    l.push_back(pooled(mk(MODE_WINO2, 10, 9, 8, 8, 1, 0, 3, 1), 2));
+    l.push_back(pooled(mk(MODE_WINO2, 26, 6, 8, 16, 1, 0, 1, 2), 1));
+    l.push_back(pooled(mk(MODE_DIRECT, 70, 5, 8, 8, 1, 0, 2, 1), 1));
+    l.push_back(pooled(mk(MODE_DIRECT, 208, 6, 8, 8, 1, 0, 4, 1), 2));
+    l.push_back(pooled(mk(MODE_DIRECT, 530, 4, 8, 8, 1, 0, 2, 1), 1));
+    l.push_back(pooled(mk(MODE_CONV1, 112, 7, 8, 8, 0, 0, 2, 1), 1));
     run_layers(l);
   endtask
 
@@ -1490,19 +1518,12 @@ module pnp_seq_tb;
   task automatic test_stream();
     shape_t l  [$];
     shape_t sh;
-    sh = mk(MODE_DIRECT, 12, 5, 40, 16, 1, 0, 2, 2);
-    sh.stream = 1;
-    l.push_back(sh);
-    sh = mk(MODE_WINO2, 9, 9, 24, 16, 1, 0, 2, 1);
-    sh.stream = 1;
-    l.push_back(sh);
-    sh = mk(MODE_CONV1, 30, 4, 20, 24, 0, 0, 1, 2);
-    sh.stream = 1;
+    l.push_back(streamed(mk(MODE_DIRECT, 12, 5, 40, 16, 1, 0, 2, 2)));
+    l.push_back(streamed(mk(MODE_WINO2, 9, 9, 24, 16, 1, 0, 2, 1)));
+    sh = streamed(mk(MODE_CONV1, 30, 4, 20, 24, 0, 0, 1, 2));
     sh.res = 1;
     l.push_back(sh);
-    sh = mk(MODE_DW, 12, 4, 16, 16, 1, 0, 2, 2);
-    sh.stream = 1;
-    l.push_back(sh);
+    l.push_back(streamed(mk(MODE_DW, 12, 4, 16, 16, 1, 0, 2, 2)));
     run_layers(l);
   endtask
 
@@ -1725,19 +1746,11 @@ module pnp_seq_tb;
     int nth, seen;
     longint t0;
     a = mk(MODE_DIRECT, 20, 9, 13, 16, 1, 0, 1, 1);
-    b = mk(MODE_DIRECT, 12, 5, 40, 16, 1, 0, 1, 2);
-    b.stream = 1;
+    b = cut_layer();
     b.in_room = 1;
     b.keep = 1;
-    if (fp_strip) begin
-      b = fp_strip_shape();
-      b.in_room = 1;
-      b.keep = 1;
-    end
-    shape_of[0] = a;
-    shape_of[1] = b;
-    desc_tab[0] = desc_of(a, 0);
-    desc_tab[1] = desc_of(b, 20000);
+    place(0, a, 0);
+    place(1, b, 20000);
     gb = geo_of(b);
     model_on = 0;
     send(0, desc_tab[0]);
@@ -1762,8 +1775,7 @@ module pnp_seq_tb;
     $display("error on weight load %0d of a later chunk: drop of descriptor 1 at cycle %0d", nth,
              cycle);
     t0 = cycle;
-    while (!(idle && load_q.size() == 0 && read_q.size() == 0 && write_q.size() == 0 &&
-             retire_q.size() == 0 && drain_q.size() == 0 && post_q.size() == 0)) begin
+    while (!all_quiet()) begin
       @(negedge clk);
       if (cycle > t0 + 100000) begin
         fail("no halt after the error");
@@ -1782,16 +1794,9 @@ module pnp_seq_tb;
     check_layer(0);
 
     // Clear, then check that nothing of the failing descriptor is left
-    clear = 1'b1;
-    @(negedge clk);
-    clear = 1'b0;
-    drop_valid = 1'b0;
-    @(negedge clk);
-    for (int n = 0; n < SLOTS; n++)
-      if (slot_state[n] != SLOT_FREE) fail($sformatf("slot %0d not free after the clear", n));
+    clear_block();
     if (dut.lq_valid || dut.sq_valid || dut.cq_valid || dut.tiler_busy)
       fail("queue or tiler busy after the clear");
-    if (kreq_q.size() != 0) fail("kernel requests left after the drop");
 
     // Rerun the failing descriptor and check it task by task
     foreach (exp_task_q[k]) exp_task_q[k].delete();
@@ -1804,9 +1809,7 @@ module pnp_seq_tb;
     model_on = 1;
     model_layer(1);
     send(1, desc_tab[1]);
-    t0 = cycle;
-    while (!(done_order.size() != 0 && done_order[done_order.size()-1] == 1)) @(posedge clk);
-    repeat (200) @(posedge clk);
+    await_last(1);
     check_layer(1);
     if (done_order.size() != 2) fail($sformatf("completions %p", done_order));
     if (!idle) fail("not idle after the rerun");
@@ -1943,17 +1946,14 @@ module pnp_seq_tb;
 
   // FP16 steps in every mode keep their spacing
   task automatic test_fp16();
-    shape_t l  [$];
-    shape_t sh;
+    shape_t l[$];
     l.push_back(mk(MODE_DIRECT, 20, 5, 13, 16, 1, 0, 2, 2));
     l.push_back(mk(MODE_DW, 18, 6, 16, 16, 1, 1, 2, 1));
     l.push_back(mk(MODE_CONV1, 40, 3, 24, 20, 0, 0, 2, 2));
     l.push_back(mk(MODE_MATMUL, 70, 1, 16, 8, 0, 0, 1, 1));
     l.push_back(mk(MODE_WINO2, 14, 14, 8, 16, 1, 0, 2, 2));
     l.push_back(mk(MODE_WINO4, 18, 10, 8, 8, 1, 0, 1, 1));
-    sh = mk(MODE_WINO2, 9, 9, 24, 16, 1, 0, 2, 1);
-    sh.stream = 1;
-    l.push_back(sh);
+    l.push_back(streamed(mk(MODE_WINO2, 9, 9, 24, 16, 1, 0, 2, 1)));
     foreach (l[n]) l[n].fp16 = 1;
     run_layers(l);
     $display("%0d FP16 steps", fp_steps);
@@ -1989,7 +1989,7 @@ module pnp_seq_tb;
   task automatic test_invalid();
     shape_t base_shape;
     desc_t d;
-    int idx;
+    int want;
     base_shape = mk(MODE_DIRECT, 8, 4, 8, 8, 1, 0, 2, 1);
     for (int n = 1; n <= 21; n++) begin
       shape_t sh;
@@ -2064,28 +2064,14 @@ module pnp_seq_tb;
       if (n == 10) d.in_base[0] = 16'hFFF0;
       if (n == 11) d.out_base[0] = d.in_base[1];
       if (n == 13) d.in_rp = 1;
-      idx = 100 + n;
-      shape_of[idx] = sh;
-      desc_tab[idx] = d;
-      send(idx, d);
-      begin
-        longint t0;
-        int want;
-        t0 = cycle;
-        while (!inval_valid && cycle < t0 + 2000) @(posedge clk);
-        unique case (n)
-          15, 16, 21: want = int'(INV_REGION_FIT);
-          17: want = int'(INV_GROUP_FIT);
-          18: want = int'(INV_STRIDE_MODE);
-          19, 20: want = int'(INV_POOL);
-          default: want = n;
-        endcase
-        if (!inval_valid) fail($sformatf("case %0d: check %0d not reported", n, want));
-        else if (inval_code != inval_e'(want) || inval_idx != idx)
-          fail($sformatf("case %0d: check %0d reported as %0d", n, want, inval_code));
-        else $display("case %0d: check %0d reported", n, want);
-      end
-      @(posedge clk);
+      unique case (n)
+        15, 16, 21: want = int'(INV_REGION_FIT);
+        17: want = int'(INV_GROUP_FIT);
+        18: want = int'(INV_STRIDE_MODE);
+        19, 20: want = int'(INV_POOL);
+        default: want = n;
+      endcase
+      expect_invalid(100 + n, sh, d, want, $sformatf("case %0d", n));
     end
     repeat (100) @(posedge clk);
     if (first_load_cycle.size() != 0) fail("invalid descriptor issued a load");
@@ -2120,19 +2106,10 @@ module pnp_seq_tb;
       repeat (delay) @(posedge clk);
       hold_done_idx = -1;
 
-      while (done_count < base + 3) @(posedge clk);
-      repeat (50) @(posedge clk);
+      await_done(base + 3, 50);
       for (int n = 0; n < 3; n++) check_layer(base + n);
-      if (first_load_cycle[base+2] <= done_cycle[base+1])
-        fail($sformatf("delay %0d: overlapping layer started before the middle one finished", delay
-             ));
-      else
-        $display(
-            "delay %0d: overlapping layer's first load at %0d, middle layer done at %0d",
-            delay,
-            first_load_cycle[base+2],
-            done_cycle[base+1]
-        );
+      check_waited(base + 2, base + 1, $sformatf("delay %0d: overlapping layer", delay),
+                   "middle layer");
     end
     if (!idle) fail("not idle after the last layer");
     model_drained();
@@ -2140,10 +2117,8 @@ module pnp_seq_tb;
 
   // Depthwise layers with STREAM set: the resident order and its fit checks
   task automatic test_dw_stream();
-    shape_t l   [$];
+    shape_t l  [$];
     shape_t sh;
-    desc_t  d;
-    int     idx;
 
     // Regions that end at the last scratchpad word with BLOCKS planes
     sh = mk(MODE_DW, 20, 6, 40, 40, 1, 0, 2, 2);
@@ -2164,20 +2139,7 @@ module pnp_seq_tb;
     // More than 32 blocks fails check 9, as in the resident order
     sh = mk(MODE_DW, 8, 4, 8, 8, 1, 0, 2, 33);
     sh.stream = 1;
-    d = desc_of(sh, 0);
-    idx = 200;
-    shape_of[idx] = sh;
-    desc_tab[idx] = d;
-    send(idx, d);
-    begin
-      longint t0;
-      t0 = cycle;
-      while (!inval_valid && cycle < t0 + 2000) @(posedge clk);
-      if (!inval_valid) fail("depthwise STREAM with 33 blocks: check 9 not reported");
-      else if (inval_code != INV_BLOCKS || inval_idx != idx)
-        fail($sformatf("depthwise STREAM with 33 blocks: reported as %0d", inval_code));
-      else $display("depthwise STREAM with 33 blocks: check 9 reported");
-    end
+    expect_invalid(200, sh, desc_of(sh, 0), INV_BLOCKS, "depthwise STREAM with 33 blocks");
     repeat (100) @(posedge clk);
     if (!idle) fail("not idle after the invalid descriptor");
   endtask
@@ -2202,17 +2164,9 @@ module pnp_seq_tb;
     send(0, da);
     send(1, db);
     send(2, dc);
-    while (done_count < 3) @(posedge clk);
-    repeat (200) @(posedge clk);
+    await_done(3, 200);
     for (int n = 0; n < 3; n++) check_layer(n);
-    if (first_load_cycle[1] <= done_cycle[0])
-      fail("overlapping layer started before the older one finished");
-    else
-      $display(
-          "overlapping layer waited: first load at %0d, older layer done at %0d",
-          first_load_cycle[1],
-          done_cycle[0]
-      );
+    check_waited(1, 0, "overlapping layer", "older layer");
     if (done_order[0] != 0 || done_order[1] != 1 || done_order[2] != 2) fail("completion order");
     if (!idle) fail("not idle after the last layer");
     model_drained();
@@ -2227,25 +2181,16 @@ module pnp_seq_tb;
     b = mk(MODE_DIRECT, 16, 4, 16, 8, 1, 0, 2, 1);
     b.src_spad = 1;
     b.spad_bytes = 32'h8_0000;
-    shape_of[0] = a;
-    shape_of[1] = b;
-    desc_tab[0] = desc_of(a, 0);
-    desc_tab[1] = desc_of(b, 10000);
+    place(0, a, 0);
+    place(1, b, 10000);
     model_layer(0);
     model_layer(1);
     send(0, desc_tab[0]);
     send(1, desc_tab[1]);
-    while (done_count < 2) @(posedge clk);
-    repeat (200) @(posedge clk);
+    await_done(2, 200);
     check_layer(0);
     check_layer(1);
-    if (first_load_cycle[1] <= done_cycle[0]) fail("reader of a resident tensor started early");
-    else
-      $display(
-          "resident tensor reader waited: first load at %0d, writer done at %0d",
-          first_load_cycle[1],
-          done_cycle[0]
-      );
+    check_waited(1, 0, "resident tensor reader", "writer");
     if (!idle) fail("not idle after the last layer");
     model_drained();
   endtask
@@ -2393,27 +2338,57 @@ module pnp_seq_tb;
     return sh;
   endfunction
 
+  // Layer cut off by reset, drop or error
+  function automatic shape_t cut_layer();
+    shape_t sh;
+    sh = mk(MODE_DIRECT, 12, 5, 40, 16, 1, 0, 1, 2);
+    sh.stream = 1;
+    sh.in_room = keep_room;
+    sh.keep = keep_room;
+    if (fp_strip) sh = fp_strip_shape();
+    return sh;
+  endfunction
+
+  // Layer run after the cut
+  function automatic shape_t fresh_layer();
+    shape_t sh;
+    sh = mk(MODE_WINO2, 14, 14, 8, 16, 1, 0, 2, 2);
+    if (fp_strip) begin
+      sh.fp16  = 1;
+      sh.strip = 2;
+    end
+    return sh;
+  endfunction
+
+  // Device idle and port models empty
+  function automatic bit all_quiet();
+    return idle && load_q.size() == 0 && read_q.size() == 0 && write_q.size() == 0 &&
+        retire_q.size() == 0 && drain_q.size() == 0 && post_q.size() == 0;
+  endfunction
+
+  // Pulse clear and check the slots
+  task automatic clear_block();
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    abort = 1'b0;
+    drop_valid = 1'b0;
+    @(negedge clk);
+    for (int n = 0; n < SLOTS; n++)
+      if (slot_state[n] != SLOT_FREE) fail($sformatf("slot %0d not free after the clear", n));
+    if (kreq_q.size() != 0) fail("kernel requests left after the drop");
+  endtask
+
   // Reset in mid-traffic, then a descriptor in the first cycle after reset
   task automatic test_reset();
     shape_t a, b, e;
     model_on = 0;
     a = mk(MODE_DIRECT, 20, 9, 13, 16, 1, 0, 1, 1);
-    b = mk(MODE_DIRECT, 12, 5, 40, 16, 1, 0, 1, 2);
-    b.stream = 1;
-    b.in_room = keep_room;
-    b.keep = keep_room;
-    e = mk(MODE_WINO2, 14, 14, 8, 16, 1, 0, 2, 2);
-    if (fp_strip) begin
-      b = fp_strip_shape();
-      e.fp16 = 1;
-      e.strip = 2;
-    end
-    shape_of[0]  = a;
-    shape_of[1]  = b;
-    shape_of[10] = e;
-    desc_tab[0]  = desc_of(a, 0);
-    desc_tab[1]  = desc_of(b, 20000);
-    desc_tab[10] = desc_of(e, 0);
+    b = cut_layer();
+    e = fresh_layer();
+    place(0, a, 0);
+    place(1, b, 20000);
+    place(10, e, 0);
     send(0, desc_tab[0]);
     send(1, desc_tab[1]);
     while (!first_load_cycle.exists(1)) @(posedge clk);
@@ -2460,25 +2435,13 @@ module pnp_seq_tb;
     longint t0;
     model_on = 0;
     a = mk(MODE_DIRECT, 20, 9, 13, 16, 1, 0, 1, 1);
-    b = mk(MODE_DIRECT, 12, 5, 40, 16, 1, 0, 1, 2);
-    b.stream = 1;
-    b.in_room = keep_room;
-    b.keep = keep_room;
+    b = cut_layer();
     c = mk(MODE_CONV1, 20, 7, 8, 40, 0, 0, 2, 2);
-    e = mk(MODE_WINO2, 14, 14, 8, 16, 1, 0, 2, 2);
-    if (fp_strip) begin
-      b = fp_strip_shape();
-      e.fp16 = 1;
-      e.strip = 2;
-    end
-    shape_of[0] = a;
-    shape_of[1] = b;
-    shape_of[2] = c;
-    shape_of[3] = e;
-    desc_tab[0] = desc_of(a, 0);
-    desc_tab[1] = desc_of(b, 20000);
-    desc_tab[2] = desc_of(c, 40000);
-    desc_tab[3] = desc_of(e, 0);
+    e = fresh_layer();
+    place(0, a, 0);
+    place(1, b, 20000);
+    place(2, c, 40000);
+    place(3, e, 0);
     send(0, desc_tab[0]);
     send(1, desc_tab[1]);
     send(2, desc_tab[2]);
@@ -2501,9 +2464,7 @@ module pnp_seq_tb;
     end
     $display("%s at cycle %0d", use_abort ? "abort" : "drop of descriptor 1", cycle);
     t0 = cycle;
-    while (!(idle && load_q.size() == 0 && read_q.size() == 0 && write_q.size() == 0 &&
-             retire_q.size() == 0 && drain_q.size() == 0 && post_q.size() == 0))
-      @(negedge clk);
+    while (!all_quiet()) @(negedge clk);
     repeat (4) @(negedge clk);
     if (!idle) fail("idle dropped again with nothing to do");
     $display("idle %0d cycles later, %0d loads of dropped layers finished an open accumulation",
@@ -2518,18 +2479,9 @@ module pnp_seq_tb;
     if (acc[0].valid || acc[1].valid) $display("abort left an accumulation open");
     acc[0].valid = 0;
     acc[1].valid = 0;
-    clear = 1'b1;
-    @(negedge clk);
-    clear = 1'b0;
-    abort = 1'b0;
-    drop_valid = 1'b0;
-    @(negedge clk);
-    for (int n = 0; n < SLOTS; n++)
-      if (slot_state[n] != SLOT_FREE) fail("slot not free after clear");
-    if (kreq_q.size() != 0) fail("kernel requests left after the drop");
+    clear_block();
     send(3, desc_tab[3]);
-    while (!(done_order.size() != 0 && done_order[done_order.size()-1] == 3)) @(posedge clk);
-    repeat (200) @(posedge clk);
+    await_last(3);
     check_layer(3);
     if (!idle) fail("not idle after the last layer");
   endtask
