@@ -153,6 +153,35 @@ module tb_pnp_vpu;
     end
   end
 
+  // Report a failed check
+  function automatic void fail(input string what);
+    $display("TEST FAILED: %s", what);
+    errors++;
+  endfunction
+
+  // Pick max, average or no pooling
+  function automatic pool_e pick_pool();
+    case ($urandom_range(
+        3
+    ))
+      0: return POOL_MAX;
+      1: return POOL_AVG;
+      default: return POOL_NONE;
+    endcase
+  endfunction
+
+  // Place the output plane, residual region and parameters
+  function automatic void place_planes(ref job_t j, input int n);
+    j.out_region.plane_pitch = 16'($urandom_range(0, 512));
+    j.out_plane = 11'($urandom_range(0, 3));
+    j.res_region.base = spad_addr_t'($urandom);
+    j.res_region.row_pitch = 16'($urandom);
+    j.res_region.plane_pitch = 16'($urandom);
+    j.res_plane = 11'($urandom);
+    j.par_half = 1'(n % 2);
+    j.par_word = 7'(4 * ((n / 2) % 32));
+  endfunction
+
   // Residual words: a fixed function of the address
   function automatic spad_word_t res_word(spad_addr_t addr);
     spad_word_t w;
@@ -464,13 +493,7 @@ module tb_pnp_vpu;
       j.stride2 = 1'b1;
     end
     direct = j.mode != MODE_WINO2 && j.mode != MODE_WINO4;
-    case ($urandom_range(
-        3
-    ))
-      0: j.post.pool = POOL_MAX;
-      1: j.post.pool = POOL_AVG;
-      default: j.post.pool = POOL_NONE;
-    endcase
+    j.post.pool = pick_pool();
     if (stride2) j.post.pool = POOL_NONE;
     pooled = j.post.pool != POOL_NONE;
     j.pool_pairs = pooled && direct;
@@ -548,14 +571,7 @@ module tb_pnp_vpu;
     // Regions: each job writes its own 4,096-word slot
     j.out_region.base = spad_addr_t'((n % 16) * SLOT_WORDS + $urandom_range(0, 255));
     j.out_region.row_pitch = 16'(tile_w * cols / (pooled ? 2 : 1)) + 16'($urandom_range(0, 7));
-    j.out_region.plane_pitch = 16'($urandom_range(0, 512));
-    j.out_plane = 11'($urandom_range(0, 3));
-    j.res_region.base = spad_addr_t'($urandom);
-    j.res_region.row_pitch = 16'($urandom);
-    j.res_region.plane_pitch = 16'($urandom);
-    j.res_plane = 11'($urandom);
-    j.par_half = 1'(n % 2);
-    j.par_word = 7'(4 * ((n / 2) % 32));
+    place_planes(j, n);
     out_plane_base = int'(j.out_region.base) + int'(j.out_plane) * int'(j.out_region.plane_pitch);
     res_plane_base = int'(j.res_region.base) + int'(j.res_plane) * int'(j.res_region.plane_pitch);
 
@@ -693,10 +709,8 @@ module tb_pnp_vpu;
     $fclose(handle);
     if (!$test$plusargs("keep_vectors"))
       void'($system($sformatf("rm -f %s %s", in_path, out_path)));
-    if (words != tiles.size() * pixels / (pooled ? 4 : 1)) begin
-      $display("TEST FAILED: reference gave %0d words for job %0d", words, n);
-      errors++;
-    end
+    if (words != tiles.size() * pixels / (pooled ? 4 : 1))
+      fail($sformatf("reference gave %0d words for job %0d", words, n));
     words_per_job[n] = words;
     jobs_made = n + 1;
     written_per_job[n] = 0;
@@ -762,13 +776,7 @@ module tb_pnp_vpu;
       j.mode = MODE_WINO2;
       j.stride2 = 1'b1;
     end
-    case ($urandom_range(
-        3
-    ))
-      0: j.post.pool = POOL_MAX;
-      1: j.post.pool = POOL_AVG;
-      default: j.post.pool = POOL_NONE;
-    endcase
+    j.post.pool = pick_pool();
     if (stride2) j.post.pool = POOL_NONE;
     pooled = j.post.pool != POOL_NONE;
     j.pool_pairs = pooled && !quad;
@@ -830,14 +838,7 @@ module tb_pnp_vpu;
       j.out_region.row_pitch = strip ? 16'(3 * strip_tiles / 2) :
           16'((3 * cols + 1) / 2 + $urandom_range(0, 7));
     end
-    j.out_region.plane_pitch = 16'($urandom_range(0, 512));
-    j.out_plane = 11'($urandom_range(0, 3));
-    j.res_region.base = spad_addr_t'($urandom);
-    j.res_region.row_pitch = 16'($urandom);
-    j.res_region.plane_pitch = 16'($urandom);
-    j.res_plane = 11'($urandom);
-    j.par_half = 1'(n % 2);
-    j.par_word = 7'(4 * ((n / 2) % 32));
+    place_planes(j, n);
 
     // Per-channel parameters and weight sums
     for (int o = 0; o < LANES; o++) begin
@@ -927,17 +928,12 @@ module tb_pnp_vpu;
             expect_word[key] = {64'h0, q[key0]};
             expect_care[key] = {64'h0, {64{1'b1}}};
             s2_padded_words++;
-          end else begin
-            $display("TEST FAILED: generator left stride-2 pixel %0d,%0d unpaired", px, py);
-            errors++;
-          end
+          end else fail($sformatf("generator left stride-2 pixel %0d,%0d unpaired", px, py));
           written.delete(key);
           expect_job[key] = n;
           words++;
-        end else if (!q.exists(key0 - 4096)) begin
-          $display("TEST FAILED: generator left stride-2 pixel %0d,%0d unpaired", px, py);
-          errors++;
-        end
+        end else if (!q.exists(key0 - 4096))
+          fail($sformatf("generator left stride-2 pixel %0d,%0d unpaired", px, py));
       end
 
       // Kinds: even and odd tile counts, several tile rows, a row segment, a
@@ -984,10 +980,7 @@ module tb_pnp_vpu;
             expect_word[key] = {pq[key0+4096], pq[key0]};
           end else if (quad && px == cols - 1) begin
             expect_word[key] = {64'h0, pq[key0]};
-          end else begin
-            $display("TEST FAILED: generator left pooled pixel %0d,%0d unpaired", px, py);
-            errors++;
-          end
+          end else fail($sformatf("generator left pooled pixel %0d,%0d unpaired", px, py));
           expect_job[key] = n;
           written.delete(key);
           words++;
@@ -1111,22 +1104,22 @@ module tb_pnp_vpu;
           automatic int a = int'(spw_addr[w]);
           words_written++;
           if (!expect_word.exists(a)) begin
-            $display("TEST FAILED: write to unexpected word %0d at cycle %0d", a, cycle);
-            errors++;
+            fail($sformatf("write to unexpected word %0d at cycle %0d", a, cycle));
           end else if (written.exists(a)) begin
-            $display("TEST FAILED: second write to word %0d at cycle %0d", a, cycle);
-            errors++;
+            fail($sformatf("second write to word %0d at cycle %0d", a, cycle));
           end else begin
             automatic spad_word_t care = expect_care.exists(a) ? expect_care[a] : '1;
             written[a] = 1'b1;
             written_per_job[expect_job[a]]++;
 
             // Words leave in job order, whatever the format
-            if (expect_job[a] < last_write_job) begin
-              $display("TEST FAILED: word %0d of job %0d written after a word of job %0d", a,
-                       expect_job[a], last_write_job);
-              errors++;
-            end
+            if (expect_job[a] < last_write_job)
+              fail($sformatf(
+                   "word %0d of job %0d written after a word of job %0d",
+                   a,
+                   expect_job[a],
+                   last_write_job
+                   ));
             last_write_job = expect_job[a];
             if ((spw_data[w] & care) !== (expect_word[a] & care)) begin
               errors++;
@@ -1141,15 +1134,16 @@ module tb_pnp_vpu;
       end
       if (job_done_valid) begin
         if (done_q.size() == 0 || job_done !== done_q[0]) begin
-          $display("TEST FAILED: unexpected job done at cycle %0d", cycle);
-          errors++;
+          fail($sformatf("unexpected job done at cycle %0d", cycle));
         end else begin
           void'(done_q.pop_front());
-          if (written_per_job[done_idx] != words_per_job[done_idx]) begin
-            $display("TEST FAILED: job %0d done after %0d of %0d words", done_idx,
-                     written_per_job[done_idx], words_per_job[done_idx]);
-            errors++;
-          end
+          if (written_per_job[done_idx] != words_per_job[done_idx])
+            fail($sformatf(
+                 "job %0d done after %0d of %0d words",
+                 done_idx,
+                 written_per_job[done_idx],
+                 words_per_job[done_idx]
+                 ));
         end
         jobs_done++;
         done_idx++;
@@ -1271,14 +1265,9 @@ module tb_pnp_vpu;
     while (done_q.size() > 0 || beat_q.size() > 0) @(posedge clk);
     repeat (20) @(posedge clk);
 
-    if (!idle) begin
-      $display("TEST FAILED: not idle at the end");
-      errors++;
-    end
-    if (written.size() != expect_word.size()) begin
-      $display("TEST FAILED: %0d of %0d words written", written.size(), expect_word.size());
-      errors++;
-    end
+    if (!idle) fail("not idle at the end");
+    if (written.size() != expect_word.size())
+      fail($sformatf("%0d of %0d words written", written.size(), expect_word.size()));
     $display("%0d jobs, %0d words checked, %0d errors", jobs_done, words_written, errors);
     $display("FP16 jobs: %0d made, %0d words expected", fp16_jobs, fp16_words);
     $display(
@@ -1288,28 +1277,16 @@ module tb_pnp_vpu;
     $display(
         "  expected lanes: NaN %0d, infinity %0d, -0 %0d, +0 %0d, subnormal %0d, largest finite %0d",
         fp16_class[0], fp16_class[1], fp16_class[2], fp16_class[3], fp16_class[4], fp16_class[5]);
-    if ((fp16_pct > 0 || alternate) && fp16_jobs == 0) begin
-      $display("TEST FAILED: the run made no FP16 job");
-      errors++;
-    end
+    if ((fp16_pct > 0 || alternate) && fp16_jobs == 0) fail("the run made no FP16 job");
     if ($test$plusargs("fp16_kinds")) begin
       foreach (fp16_class[k]) begin
-        if (fp16_class[k] == 0) begin
-          $display("TEST FAILED: no expected lane of kind %0d", k);
-          errors++;
-        end
+        if (fp16_class[k] == 0) fail($sformatf("no expected lane of kind %0d", k));
       end
       foreach (fp16_act[k]) begin
-        if (fp16_act[k] == 0) begin
-          $display("TEST FAILED: no FP16 job with activation %0d", k);
-          errors++;
-        end
+        if (fp16_act[k] == 0) fail($sformatf("no FP16 job with activation %0d", k));
       end
       foreach (fp16_pool[k]) begin
-        if (fp16_pool[k] == 0) begin
-          $display("TEST FAILED: no FP16 job with pooling %0d", k);
-          errors++;
-        end
+        if (fp16_pool[k] == 0) fail($sformatf("no FP16 job with pooling %0d", k));
       end
     end
     $display("beats accepted in %0d of %0d offered cycles", accepted_beats, offered_cycles);
@@ -1320,56 +1297,37 @@ module tb_pnp_vpu;
     $display("  tiles at odd columns %0d, padded words %0d", s2_held_tiles, s2_padded_words);
     $display("  INT8 beats after the 16th of a job: %0d in %0d cycles", s2_span_beats,
              s2_span_cycles);
-    if (s2_pct > 0 && s2_kind[6] + s2_kind[7] + s2_kind[8] == 0) begin
-      $display("TEST FAILED: the run made no stride-2 job");
-      errors++;
-    end
+    if (s2_pct > 0 && s2_kind[6] + s2_kind[7] + s2_kind[8] == 0)
+      fail("the run made no stride-2 job");
     if ($test$plusargs("s2_kinds")) begin
       foreach (s2_kind[k]) begin
-        if (s2_kind[k] == 0) begin
-          $display("TEST FAILED: no stride-2 job of kind %0d", k);
-          errors++;
-        end
+        if (s2_kind[k] == 0) fail($sformatf("no stride-2 job of kind %0d", k));
       end
-      if (s2_held_tiles == 0 || s2_padded_words == 0) begin
-        $display("TEST FAILED: no stride-2 tile at an odd column or no padded word");
-        errors++;
-      end
+      if (s2_held_tiles == 0 || s2_padded_words == 0)
+        fail("no stride-2 tile at an odd column or no padded word");
     end
     s2_rate_ok = s2_span_beats > 0 && s2_span_beats == s2_span_cycles;
-    if ($test$plusargs("s2_full_rate") && !s2_rate_ok) begin
-      $display("TEST FAILED: stride-2 INT8 beats were not taken at one a cycle");
-      errors++;
-    end
+    if ($test$plusargs("s2_full_rate") && !s2_rate_ok)
+      fail("stride-2 INT8 beats were not taken at one a cycle");
     $display("format changes between jobs: %0d, %0d of them while the earlier job was unfinished",
              format_switches, switches_in_flight);
-    if (switches_in_flight < min_switches) begin
-      $display("TEST FAILED: fewer than %0d format changes with the earlier job unfinished",
-               min_switches);
-      errors++;
-    end
+    if (switches_in_flight < min_switches)
+      fail($sformatf("fewer than %0d format changes with the earlier job unfinished", min_switches
+           ));
     $display(
         "FP16 job changes with another slope and scale: %0d, %0d of them in consecutive cycles, fewest cycles between the jobs' beats %0d",
         fp16_changes, adjacent_changes, fewest_change_cycles);
-    if (adjacent_changes < min_adjacent) begin
-      $display("TEST FAILED: fewer than %0d FP16 job changes between consecutive beats",
-               min_adjacent);
-      errors++;
-    end
+    if (adjacent_changes < min_adjacent)
+      fail($sformatf("fewer than %0d FP16 job changes between consecutive beats", min_adjacent));
     $display("step-3 clamps: %0d high, %0d low", sat3_high, sat3_low);
     $display("  bytes that differ without the clamp: %0d high, %0d low", sat3_high_seen,
              sat3_low_seen);
     $display("  bytes that differ with an edge off by one: %0d high, %0d low", sat3_high_edge,
              sat3_low_edge);
     if (sat3_pct > 0 && (sat3_high_seen == 0 || sat3_low_seen == 0 ||
-                         sat3_high_edge == 0 || sat3_low_edge == 0)) begin
-      $display("TEST FAILED: the run did not show the step-3 clamp in both directions");
-      errors++;
-    end
-    if ($test$plusargs("reset_at") && resets_done == 0) begin
-      $display("TEST FAILED: the run ended before its reset");
-      errors++;
-    end
+                         sat3_high_edge == 0 || sat3_low_edge == 0))
+      fail("the run did not show the step-3 clamp in both directions");
+    if ($test$plusargs("reset_at") && resets_done == 0) fail("the run ended before its reset");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
