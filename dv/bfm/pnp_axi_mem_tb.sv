@@ -214,6 +214,11 @@ module pnp_axi_mem_tb;
   endfunction
 
   // Drive tasks run one time unit after the clock edge and return there
+  task automatic next_cycle();
+    @(posedge clk);
+    #1;
+  endtask
+
   task automatic ar_send(logic [IDW-1:0] id, longint unsigned addr, int len);
     if (addr >> AW != 0 || len > 255)
       fail($sformatf("AR address %h or length %0d out of range", addr, len));
@@ -223,10 +228,7 @@ module pnp_axi_mem_tb;
     arsize = 3'd5;
     arburst = 2'b01;
     arvalid = 1'b1;
-    do begin
-      @(posedge clk);
-      #1;
-    end while (!ar_done);
+    do next_cycle(); while (!ar_done);
     arvalid = 1'b0;
   endtask
 
@@ -240,10 +242,7 @@ module pnp_axi_mem_tb;
     awsize = 3'd5;
     awburst = 2'b01;
     awvalid = 1'b1;
-    do begin
-      @(posedge clk);
-      #1;
-    end while (!aw_done);
+    do next_cycle(); while (!aw_done);
     awvalid = 1'b0;
     for (int beat = 0; beat <= len; beat++) begin
       base = (addr & ~(BYTES - 1)) + longint'(beat) * BYTES;
@@ -253,10 +252,7 @@ module pnp_axi_mem_tb;
       end
       wlast  = (beat == len);
       wvalid = 1'b1;
-      do begin
-        @(posedge clk);
-        #1;
-      end while (!w_done);
+      do next_cycle(); while (!w_done);
       wvalid = 1'b0;
     end
   endtask
@@ -296,25 +292,14 @@ module pnp_axi_mem_tb;
     end
   endfunction
 
+  // Wait for read beats or write responses, up to a limit
   task automatic wait_beats(int n, int limit);
-    int waited;
-    waited = 0;
-    while (rbeats.size() < n && waited < limit) begin
-      @(posedge clk);
-      #1;
-      waited++;
-    end
+    for (int waited = 0; rbeats.size() < n && waited < limit; waited++) next_cycle();
     if (rbeats.size() < n) fail($sformatf("%0d read beats seen, %0d expected", rbeats.size(), n));
   endtask
 
   task automatic wait_bresps(int n, int limit);
-    int waited;
-    waited = 0;
-    while (bbeats.size() < n && waited < limit) begin
-      @(posedge clk);
-      #1;
-      waited++;
-    end
+    for (int waited = 0; bbeats.size() < n && waited < limit; waited++) next_cycle();
     if (bbeats.size() < n) fail($sformatf("%0d write responses, %0d expected", bbeats.size(), n));
   endtask
 
@@ -594,25 +579,20 @@ module pnp_axi_mem_tb;
     if (walked != 6 * 16 * BYTES) fail($sformatf("%0d written bytes walked", walked));
   endtask
 
-  // Compare the model's traffic counters with the handshakes recorded here
+  // Compare a model counter with the handshakes seen
+  function automatic void compare_count(longint counted, longint recorded, string what,
+                                        string recorded_what);
+    if (counted != recorded)
+      fail($sformatf("%0d %s counted, %0d %s", counted, what, recorded, recorded_what));
+  endfunction
+
   function automatic void check_traffic_counts();
     $display("counts: bursts, beats and strobed bytes of the whole run");
-    if (u_mem.bursts_seen(1'b0) != longint'(ar_cycles.size())) begin
-      fail($sformatf("%0d read bursts counted, %0d AR handshakes", u_mem.bursts_seen(1'b0),
-                     ar_cycles.size()));
-    end
-    if (u_mem.beats_seen(1'b0) != longint'(rbeats.size())) begin
-      fail($sformatf("%0d read beats counted, %0d R handshakes", u_mem.beats_seen(1'b0),
-                     rbeats.size()));
-    end
-    if (u_mem.beats_seen(1'b1) != w_beats_sent) begin
-      fail($sformatf("%0d write beats counted, %0d W handshakes", u_mem.beats_seen(1'b1),
-                     w_beats_sent));
-    end
-    if (u_mem.write_bytes_strobed() != w_bytes_sent) begin
-      fail($sformatf("%0d strobed bytes counted, %0d sent", u_mem.write_bytes_strobed(),
-                     w_bytes_sent));
-    end
+    compare_count(u_mem.bursts_seen(1'b0), longint'(ar_cycles.size()), "read bursts",
+                  "AR handshakes");
+    compare_count(u_mem.beats_seen(1'b0), longint'(rbeats.size()), "read beats", "R handshakes");
+    compare_count(u_mem.beats_seen(1'b1), w_beats_sent, "write beats", "W handshakes");
+    compare_count(u_mem.write_bytes_strobed(), w_bytes_sent, "strobed bytes", "sent");
   endfunction
 
   initial begin
