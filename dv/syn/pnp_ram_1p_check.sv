@@ -35,20 +35,7 @@ module pnp_ram_1p_check #(
       .o_rdata(rdata)
   );
 
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    for (int bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
-      word = WIDTH'({word, $urandom()});
-    end
-    return word;
-  endfunction
-
-  // Draw an address in a few words at the bottom of a random macro row span
-  function automatic logic [AW-1:0] random_addr();
-    logic [AW-1:0] high;
-    high = AW'($urandom());
-    return (high & ~AW'(LOW_WORDS - 1)) | AW'($urandom_range(LOW_WORDS - 1, 0));
-  endfunction
+  `include "pnp_ram_check.svh"
 
   initial begin
     en = 1'b0;
@@ -76,13 +63,7 @@ module pnp_ram_1p_check #(
   // Check the held read data, then drive the next command
   always @(negedge i_clk) begin
     if (model_known) begin
-      if (rdata !== model_rdata) begin
-        o_errors++;
-        if (o_errors <= 5) begin
-          $display("pnp_ram_1p %0dx%0d: read data %h, expected %h", DEPTH, WIDTH, rdata,
-                   model_rdata);
-        end
-      end
+      check_read("pnp_ram_1p");
       if (en && !we) begin
         o_reads++;
       end

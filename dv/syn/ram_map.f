@@ -1,4 +1,5 @@
 +define+PNP_ASAP7_MACROS
++incdir+dv/syn
 rtl/pnp_ram_1p.sv
 rtl/pnp_ram_2p.sv
 dv/macros/fakeram_256x128.sv

@@ -1,3 +1,4 @@
++incdir+dv/syn
 rtl/pnp_ram_1p.sv
 rtl/pnp_ram_2p.sv
 dv/syn/pnp_ram_1p_check.sv
