@@ -1544,10 +1544,7 @@ module pnp_seq_tb;
     sh.res = 1;
     sh.in_room = 1;
     l.push_back(sh);
-    sh = mk(MODE_WINO4, 40, 9, 40, 16, 1, 0, 1, 2);
-    sh.stream = 1;
-    sh.fp16 = 1;
-    sh.strip = 4;
+    sh = fp_strip_shape();
     sh.in_room = 1;
     l.push_back(sh);
     sh = mk(MODE_DIRECT, 70, 3, 24, 8, 1, 1, 1, 5);
@@ -1590,11 +1587,9 @@ module pnp_seq_tb;
     sh.stream = 1;
     sh.in_room = 1;
     l.push_back(sh);
-    sh = mk(MODE_WINO4, 40, 9, 40, 16, 1, 0, 1, 2);
-    sh.stream = 1;
-    sh.fp16 = 1;
-    sh.strip = 4;
+    sh = fp_strip_shape();
     sh.in_room = 1;
+    sh.keep = 0;
     l.push_back(sh);
 
     // The first layer again with KEEP, for the load counts
@@ -1621,11 +1616,7 @@ module pnp_seq_tb;
     shape_t sh;
 
     // Regions packed for BLOCKS planes end at the last word, so IB planes would not fit
-    sh = mk(MODE_DW, 20, 6, 40, 40, 1, 0, 2, 2);
-    sh.stream = 1;
-    sh.res = 1;
-    sh.region_start = 65536 - region_words(sh);
-    l.push_back(sh);
+    l.push_back(dw_at_top());
     sh = mk(MODE_DW, 14, 5, 24, 24, 1, 1, 1, 1);
     l.push_back(sh);
     sh = mk(MODE_DIRECT, 12, 5, 40, 16, 1, 0, 2, 2);
@@ -2115,16 +2106,22 @@ module pnp_seq_tb;
     model_drained();
   endtask
 
+  // Depthwise streaming layer whose regions end at the last word
+  function automatic shape_t dw_at_top();
+    shape_t sh;
+    sh = mk(MODE_DW, 20, 6, 40, 40, 1, 0, 2, 2);
+    sh.stream = 1;
+    sh.res = 1;
+    sh.region_start = 65536 - region_words(sh);
+    return sh;
+  endfunction
+
   // Depthwise layers with STREAM set: the resident order and its fit checks
   task automatic test_dw_stream();
     shape_t l  [$];
     shape_t sh;
 
-    // Regions that end at the last scratchpad word with BLOCKS planes
-    sh = mk(MODE_DW, 20, 6, 40, 40, 1, 0, 2, 2);
-    sh.stream = 1;
-    sh.res = 1;
-    sh.region_start = 65536 - region_words(sh);
+    sh = dw_at_top();
     if (order_words(sh, 1) <= region_words(sh)) fail("the two orders take the same words");
     l.push_back(sh);
     sh = mk(MODE_DW, 14, 5, 24, 24, 1, 1, 1, 1);
