@@ -39,12 +39,16 @@ CASE_STAMP := $(BUILD)/cases/.generated
 
 cases: $(CASE_STAMP)
 
+# The stamp takes the time the generation started, so an input edited while it
+# runs is newer than the stamp and the next make generates again.
 $(CASE_STAMP): $(wildcard dv/model/*.py dv/tests/cases/*.json dv/itx/gen_cases.py)
+	@mkdir -p $(BUILD)/cases
+	@touch $@.start
 	@echo "test: generating the model's cases into $(BUILD)/cases"
 	$(PYTHON) dv/model/gen_case.py --out $(BUILD)/cases dv/tests/cases/*.json
 	@echo "test: generating the input transform's FP16 cases into $(BUILD)/itx_cases"
 	$(PYTHON) dv/itx/gen_cases.py --out $(BUILD)/itx_cases
-	touch $@
+	mv $@.start $@
 
 model-check:
 	@echo "test: reference model self-checks"
