@@ -889,11 +889,13 @@ Stride-2 phases
 
 Stride-2 F(2x2) computes each 3x3 output tile from four phases of its input
 (see Winograd matrices). Phase ``ph = 2*p + q``, with p and q each 0 or 1,
-takes the pixels of row parity p and column parity q of the IN region, whose
-row 0 and column 0 are the band's and the strip's first input row and
-column. The tile at tile row ti of its band and tile column tj of its strip
-has its input origin at row ``iy = 6*ti`` and column ``ix = 6*tj`` of the IN
-region, and its phase tile for phase ph is the 4x4 array
+takes the pixels of row parity p and column parity q of the IN region. Row 0
+of the region is the band's first input row, or the batch's first input row
+for a chunk that loads its own input (streaming order with KEEP clear), and
+column 0 is the strip's first input column. The tile at tile row ti and tile
+column tj, both counted from that origin, has its input origin at row
+``iy = 6*ti`` and column ``ix = 6*tj`` of the IN region, and its phase tile
+for phase ph is the 4x4 array
 
 .. code-block:: text
 
