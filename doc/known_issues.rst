@@ -80,22 +80,20 @@ estimates at the slow corner against the 2,500 ps clock.
 
    * - Item
      - State
-   * - Full-size synthesis (``make synth``) with stride-2 F(2x2)
-     - misses 400 MHz at the slow corner by 47 ps in the timing of the whole design, in one run of ``make synth`` on 6 threads, with 2,647,595 cells and 847,473 um2. The worst path is a 16x16 partial product of the INT8 post-processing lanes' requantization (``u_vpu/g_pixel[0].g_lane[1].u_lane.t_r`` to ``pp_hl_r``). In that RTL the lanes' zero-point, residual and output zero-point adds and the middle and high terms of the requantization product are split by carry select, and the FP32 multipliers of the FP16 lanes join their quarter products by carry save and carry select. Before those changes ``make synth`` missed by 147 ps at the residual add (``y_r`` to ``y_sum_r``). With the residual add split alone it missed by 144 ps in the FP16 lanes' leaky slope multiplier (``u_leaky.s1_part_r`` to ``s2_product_r``), and with that multiplier and the output zero-point add split as well it missed by 45 ps at the zero-point add (``corr_r`` to ``sum_r``). Each of those runs was made once. No path of the layout estimate fails in any of these runs, and the post-processing's own estimate gives that unit +19.5 ps against the full period with 13.8 ps unused in the last run. The misses come from the whole-design timing, with its longer wires and less repair, which fails a different wide adder or multiplier of that unit after each change. Per unit (cells, um2, slack and unused share in ps): cmd 6,514, 917, +37.8, 78.7; dma 82,612, 15,709, +17.8, 48.7; spad 76,005, 452,568, +17.2, 35.7; seq 46,927, 7,103, +64.1, 93.3; itx 218,729, 28,912, +75.4, 129.4; ktx 326,943, 43,480, +69.0, 66.2; mac 991,919, 133,064, +75.8, 129.7; acc 430,640, 98,262, +82.9, 103.3; vpu 467,299, 67,459, +19.5, 13.8; and +12.0 ps for the paths of the top. No clock was relaxed and no exception added. ``make gls`` was not run on this netlist.
-   * - Full-size synthesis (``make synth``) on the release 1.0 RTL
-     - meets 400 MHz at the slow corner on that RTL, with 6 ps to spare in the timing of the whole design. The first run of ``make synth`` on that RTL, in an empty build folder on 6 threads, gave a whole-design slack of +6 ps, 2,599,694 cells and 842,215 um2, and took 12.5 minutes on the shared machine at a load average of about 26, with a peak of 5.8 GB. A second run in another empty build folder gave the same figures and wrote the same netlist and the same estimate, cell, border and endpoint reports, byte for byte, so the spread between the runs is 0 ps. It took 3.7 minutes at a lower load, with a peak of 5.9 GB. The nine units are synthesized apart and the whole design is timed across the unit borders. Synthesis aims at 94% of the period, and every slack here is read against the full 2,500 ps. The worst path of the whole-design timing lies in the INT8 post-processing lanes, at the residual add (``u_vpu/g_pixel[0].g_lane[4].u_lane.res_r`` to ``y_sum_r``). Synthesis names only the worst path of that timing, so no endpoint of it fails, but how close the next ones come is not known. Its timing with ideal clocks and no repair lists endpoints down to -318 ps, but it ranks them otherwise, as the run below shows, so it does not stand in for that list. Every path that the layout estimate lists (134, the latest of each kind in each unit and across the borders) meets the clock against its unit's own unused share of the period, and the closest is the command processor's ``o_ring_mask`` into the sequencer, with +12.0 ps. On the RTL before the input transform's carry-select sums, two runs in empty build folders both gave -52 ps, 2,572,711 cells and 839,313 um2, with the same netlist and reports byte for byte (a spread of 0 ps), in 8.0 and 4.6 minutes and at most 6.2 GB. Their worst path of the whole-design timing lay in the FP16 input transform's lanes, in the row stage of (B^T d) B (``u_itx/u_fp.g_lane[0].u_lane.t_r`` to ``v_r``), which had +62.8 ps in the input transform's own estimate. That endpoint was not among the 200 worst endpoints of the timing with ideal clocks, which reached -197 ps and lay in the MAC array, the accumulator and the post-processing. On the RTL before the post-processing's last change, a run of ``make synth`` in an empty build folder gave a whole-design slack of -121 ps, 2,590,000 cells and 841,515 um2, with the worst path in the first stage of the FP16 lanes' leaky slope multiplier (``u_vpu/g_fp_lane[7].u_fp_lane.leaky_r`` to ``u_leaky.s1_part_r``). In the post-processing's own estimate that stage's latest path (lane 2) had +18.6 ps against the full period. That path ran through a chain of 25 full adders behind the slope bits, whose first gates drove 9 to 13 fF each. Since the lanes take their slope, scale and residual scale unpacked and tripled a stage ahead, no first stage of those multipliers is among the post-processing's latest paths in the estimate, nor among the 200 worst endpoints of the timing with ideal clocks. Synthesis leaves the buffering of two nets that drive many register data pins to layout, such as the one to the prepared slope register ``u_leaky.g_b_ahead.b_op_r`` (16 pins). That run on the earlier RTL was made once, so it has no spread of its own. No clock was relaxed and no exception added.
-   * - Per unit in the full-size run
-     - cells, area in um2, worst slack in ps of the estimate against the full period, including the paths that cross the unit's ports, and the unit's own unused share of the period in ps, in the first run on the release 1.0 RTL: cmd 6,458, 914, +36.3, 78.7; dma 82,530, 15,698, +18.5, 48.7; spad 75,904, 452,538, +18.0, 35.3; seq 46,314, 6,997, +67.7, 80.6; itx 215,852, 28,639, +12.2, 39.1; ktx 311,922, 41,690, +63.3, 75.5; mac 990,079, 132,742, +74.4, 129.7; acc 422,788, 97,462, +78.8, 102.8; vpu 447,840, 65,536, +12.2, 13.3; and +12.0 ps, 18.8 for the paths of the top itself. Synthesis aims at 94% of the period, and with the units built apart its estimate leaves each unit its own share of the period unused, where a flat build leaves 6% (150 ps). ``make synth`` reads each unit's share from the estimate and adds it to that unit's slacks, so these figures count against the full 2,500 ps. Before that, it added 150 ps to every unit and printed slacks 20 to 137 ps too high. The input transform's worst is now its scratchpad request port (``o_sp_valid``), and the post-processing's its scratchpad read address port (``o_spr_addr``). Before the input transform's carry-select sums it had 189,012 cells, 25,706 um2, +27.7 ps and a share of 75.7 ps, and spad had 75,761 cells, 452,568 um2 and +17.1 ps, the other units as above. On the RTL before the post-processing's last change the slacks were cmd +37.2, dma +18.5, spad +17.1, seq +69.7, itx +27.5, ktx +63.3, mac +74.6, acc +78.8, vpu +15.1 and the top +12.4. No path of the estimate fails in any of these runs.
-   * - Post-processing FP stages
-     - every FP32 multiplier of the FP16 lanes, and every FP32 adder of the FP16 lanes and of the FP16 pooling, normalizes in one stage and rounds in the next. The INT8 lanes split the residual add from its saturation and wait at the end, the multiplier setting of the INT8 lanes has one copy per pixel, and the lanes of both formats take 19 cycles. The scale, the residual scale and the leaky slope of the FP16 lanes are constant for a job, so each lane now takes them into its multipliers a stage ahead of the value. There they are unpacked (significand with its hidden bit, exponent, zero, infinity and NaN flags) and tripled, into registers of the lane's own under ``keep`` in place of the ``dont_touch`` copies. The product stage splits the value, not the operand, into quarters, and each pair of the value's bits picks 0, b, 2b or 3b, so neither a recoding of the operand nor a decoding of its exponent is left on that stage. The lanes' latency, their order and every result are unchanged. The worst path of the full-size run (-121 ps, ``leaky_r`` to ``u_leaky.s1_part_r``) ran from the slope copy through the recoding that synthesis builds from the operand's bits, whose nets each drive some 24 partial-product gates. Under ``dont_touch`` the slope net gets no buffer, and in the FP16 lane alone one slope bit drove 17.9 fF through the smallest inverter (256 ps slew). The whole-design timing counts such nets with longer wires and less repair than the unit's estimate, which turned the estimate's +18.6 ps into -121 ps. An earlier form of this change, which unpacked the operands into kept registers but still split the operand into quarters, made the full-size synthesis of ``make synth`` miss by 193 ps at the scale multiplier's operand register. So the hidden-bit and zero-detect logic was not the cause, and the operand's fan-out into the quarter products was. A probe outside the suite, eight FP16 lanes behind a shared two-context slope register synthesized alone, shows the same order. The worst first-stage path of its timing without repair was -22.1 ps before, -95.5 ps in the earlier form and +25.6 ps now, where it starts at the value, and its estimate met the clock with 154, 152 and 162 ps to spare. The normalize stage of the same multipliers (``s2_exp_r`` to ``s3_value_r``) has -107 ps in that timing of the probe now, against -90 ps before, and it moved by 82 ps between two runs of the same logic written two ways, so it may become the worst path of the full-size run. The FP16 lane alone had 10,101 cells, 1,388 um2 and 156 ps to spare before, and has 9,826 cells, 1,358 um2 and 167 ps to spare now, with no first stage of the scale, residual scale or leaky multipliers among its latest paths. ``pnp_vpu`` alone had 453,175 cells and 156 ps to spare before, and 449,143 cells and 112 ps to spare in the earlier form, whose latest path was the INT8 lanes' zero-point add (``corr_r`` to ``sum_r``), which this change does not touch, and it was not run alone on this RTL. With this change alone the full-size synthesis missed the clock by 75 ps, in the FP16 input transform's lanes (see the next entry). With that fixed as well, ``make synth`` meets the clock with 6 ps to spare, and no first stage of the FP16 scale, residual scale or leaky multipliers is among its latest paths. The INT8 lanes' leaky product was not changed. In the full-size run of the earlier form its path from the per-pixel slope copy (``leaky_mult_r``, under ``dont_touch``) had 23 ps to spare against the full period in the unit's estimate.
-   * - Input transform FP16 lanes
-     - each column sum and each row sum of B^T d B is reduced to a sum word and a carry word and then resolved by carry select, split at bit 23 of the 45-bit column sum and at bit 24 of the 48-bit row sum, with both upper halves under ``keep``. The lanes' latency, their order and every result are unchanged. Before this change synthesis shared each column sum across the round's row choice and built its carry network as a ripple chain of about 40 full-adder and majority cells from ``x_r`` to ``t_r``, because the lane's own estimate had time to spare. In the lane alone a bit of ``x_r`` drove at most 16 gate inputs, most of them 5 or 6, so fan-out was not the cause. The whole-design timing adds wire to every cell of such a chain, and in the full-size run of ``make synth`` on the RTL before this change the lanes' column stage (``u_itx/u_fp.g_lane[1].u_lane.x_r`` to ``t_r``) was the worst path, at -75 ps. With the synthesis script of ``make synth`` run on one lane alone, the worst column-stage path of the timing without buffering went from +163.9 to +244.8 ps and the worst row-stage path from +162.4 to +154.4 ps, and the lane grew from 48,048 cells and 6,329 um2 to 64,677 cells and 7,964 um2. Run on the FP16 datapath (both lanes and the serializer), with the lanes built apart and timed across their border, the column stage went from +70.7 to +196.4 ps and the row stage from +85.2 to +122.2 ps, and the datapath grew from 18,271 to 21,026 um2. In the same two runs the decode stage, which this change does not touch, went from -199.9 to -109.4 ps, so differences of that size between runs are noise. One full-size run of the synthesis script of ``make synth`` (six threads) on this RTL misses the clock by 17 ps, against 75 ps before, with 2,599,488 cells and 842,202 um2, and its worst path of the whole-design timing now lies in the INT8 post-processing lanes (``u_vpu/g_pixel[0].g_lane[4].u_lane.res_r`` to ``y_sum_r``), whose RTL and netlist figures did not change. The input transform has 215,843 cells and 28,640 um2 there, against 189,105 and 25,717, and its latest path inside the unit in the estimate is now the row stage's round choice (``s2_round_r`` of one lane to ``v_r`` of the other, because synthesis merged the two lanes' equal registers), with 14 ps to spare against the unit's unused share of the period. The multiplier array, whose RTL is unchanged, went from 1,003,894 to 990,079 cells between the two runs, so the runs differ by more than this change. On this RTL the input transform's layout passes ``make pnr`` and its routed netlist is proved equal to the RTL (see the layout table).
-   * - Unit synthesis (``make synth-units``)
-     - the command processor, kernel transform and post-processing were run alone on their final RTL with the 94% aim, before the slack was read against the full period: the whole-block timing of each met the clock with 221, 155 and 156 ps to spare. The input transform was not run alone on its final RTL. On the RTL before these changes every unit alone had positive slack in its last run: cmd 15.2 ps, dma 12.8 ps, seq 10.9 ps (46,848 cells), itx 5.0 ps, ktx 15.0 ps, mac 13.5 ps, acc 30.8 ps, vpu 13.3 ps, and the FP library's adder 21.6 ps and rounding stage 13.0 ps. The FP library's multiplier was not run alone again after its first stage was split. In the synthesis that ``make pnr`` runs for layout on the RTL with stride-2 F(2x2), each changed unit met the clock in its own whole-block timing: seq 150.2 ps, itx 156.9 ps, ktx 165.9 ps, acc 129.8 ps and vpu 121.1 ps. These margins are thin and listed so that later changes watch them; the synthesis tool spends spare time on area, so its slack is always near zero, and the same RTL gave between +1.8 and +45 ps for the post-processing in different runs.
+   * - Full-size synthesis (``make synth``)
+     - misses 400 MHz at the slow corner by 36 ps, 1.4% of the period, in the timing of the whole design. One run on 6 threads gave 2,647,694 cells and 847,433 um2. The worst path is a 16x16 partial product of the INT8 post-processing lanes' requantization (``u_vpu/g_pixel[0].g_lane[1].u_lane.t_r`` to ``pp_hl_r``), where each bit of the saturated value feeds two multipliers. No path of the layout estimate fails, and the post-processing's own estimate gives +19.5 ps against the full period with 13.8 ps unused. The whole-design timing counts longer wires and less repair, and after each change it failed a different wide adder or multiplier of the post-processing. Two attempts were made on the RTL with stride-2 F(2x2), which first missed by 147 ps at the lanes' residual add (``y_r`` to ``y_sum_r``). Splitting the INT8 lanes' adds and joining the FP32 multipliers' quarter products by carry select (see the next entries) gave -144, -45 and -47 ps in three rounds and -36 ps on the final RTL, whose post-processing logic equals that of the -47 ps run, so runs of the same logic differ by about 11 ps. Giving each partial product its own register copy of the saturated value moved the worst path to the copies of the multiplier setting (``lane_mult_r`` to ``pp_lh_r``) and gave -79 ps, so it was not kept. No clock was relaxed and no exception added. Per unit (cells, um2, slack against the full period and unused share in ps): cmd 6,488, 916, +37.8, 78.7; dma 82,612, 15,709, +17.8, 48.7; spad 76,005, 452,568, +17.2, 35.7; seq 47,052, 7,064, +68.0, 84.2; itx 218,729, 28,912, +75.4, 129.4; ktx 326,943, 43,480, +69.0, 66.2; mac 991,919, 133,064, +75.8, 129.7; acc 430,640, 98,262, +82.9, 103.3; vpu 467,299, 67,459, +19.5, 13.8; and +12.0 ps for the paths of the top. Synthesis aims at 94% of the period, and ``make synth`` reads each unit's unused share from the estimate and adds it to that unit's slacks.
+   * - Full-size synthesis on the release 1.0 RTL
+     - met 400 MHz at the slow corner with 6 ps to spare in the timing of the whole design. Two runs in empty build folders gave the same netlist and reports byte for byte (2,599,694 cells, 842,215 um2), so their spread is 0 ps.
+   * - Carry-select sums
+     - synthesis builds a wide sum as a ripple chain where the unit's own estimate has time to spare, and the whole-design timing then fails it. Such sums are therefore split by carry select, with both upper halves under ``keep``, at unchanged latency and results: the FP16 input transform's column and row sums of B^T d B (reduced to a sum and a carry word first, split at bits 23 and 24), the INT8 post-processing lanes' zero-point, residual and output zero-point adds and the middle and high terms of the requantization product (split at bit 16), and the join of the FP32 multipliers' quarter products (a sum and a carry word, split into 24-bit halves).
+   * - Post-processing FP16 operands
+     - every FP32 multiplier and adder of the FP16 lanes and the FP16 pooling normalizes in one stage and rounds in the next. The scale, the residual scale and the leaky slope are constant for a job, so each lane unpacks and triples them a stage ahead of the value, into registers of its own under ``keep``, and the product stage splits the value, not the operand, into quarters. With the operand recoded in the product stage, one slope net under ``dont_touch`` drove some 24 partial-product gates unbuffered, and the whole-design timing turned the unit's +18.6 ps into -121 ps.
+   * - Unit synthesis
+     - in the synthesis that ``make pnr`` runs for layout, each unit that stride-2 F(2x2) changed met the clock in its own timing: seq +150.2 ps, itx +156.9 ps, ktx +165.9 ps, acc +129.8 ps and vpu +164 ps. The synthesis tool spends spare time on area, so the same RTL gave between +1.8 and +45 ps for the post-processing in different runs of ``make synth``.
    * - Layout (``make pnr``, ``make equiv``)
      - every unit routes with no router DRC violation and no negative slack at either corner, and its routed netlist is proved equal to its RTL (see the layout table below).
    * - Netlist simulation
-     - ``make gls`` passes on the netlist of the first run of ``make synth`` on the final RTL. From X, with reset held for one edge, 3 of the 9 control outputs are unknown before the first clock edge and every control output is known in the 1,000 cycles after it (``gls_reset``), and ``direct3x3_s1_pad1`` matches its 1,008 expected bytes on the netlist. The target took 43 s with a peak of 5.7 GB. It passed the same way on the netlist of the RTL before the input transform's carry-select sums. Only that one top-level case runs, and cell timing is not simulated. Synthesis turns 1,492 register bits into constants because their value can never change, and for a bit without a reset it takes that constant as the power-up value, so those bits never start from X in the netlist run.
+     - ``make gls`` passes on the netlist of the final run of ``make synth`` above. From X, with reset held for one edge, 3 of the 9 control outputs are unknown before the first clock edge and every control output is known in the 1,000 cycles after it (``gls_reset``), and ``direct3x3_s1_pad1`` matches its 1,008 expected bytes on the netlist. Only that one top-level case runs, and cell timing is not simulated. Synthesis turns 1,494 register bits into constants because their value can never change, and for a bit without a reset it takes that constant as the power-up value, so those bits never start from X in the netlist run.
    * - Macro timing
      - the macros' Liberty files have one corner, so the same macro timing serves both corners.
 
@@ -232,17 +230,17 @@ checks come on top.
      - 7.1 GB
    * - vpu
      - whole (note 5)
-     - 523,860
+     - 543,016
      - 0
-     - 49.2%
-     - 252.8
-     - 19.0
-     - 964.3
-     - 1.0
+     - 48.8%
+     - 322.5
+     - 8.9
+     - 1,071.9
+     - 5.2
      - 0
      - proved
-     - 16.6 min
-     - 6.4 GB
+     - 22.7 min
+     - 6.6 GB
 
 Notes on the rows:
 
@@ -291,10 +289,9 @@ Notes on the rows:
 5. The post-processing is laid out whole. Its RTL has no parameter that sets
    its lane or pixel count (``LANES`` and ``DRAIN_PX`` are constants of the
    shared package), so it has no reduced size from the same RTL. Its proof
-   took 11.6 minutes with a peak of 11.6 GB, inside the budget of 10,800 s.
-   The row is of the RTL before the INT8 lanes' adds and the FP32
-   multipliers' quarter join went to carry select, and the current RTL of
-   the post-processing has not been laid out or proved.
+   took 6.2 minutes with a peak of 11.0 GB, inside the budget of 10,800 s.
+   The row is of the RTL with the INT8 lanes' carry-select adds and the FP32
+   multipliers' carry-select quarter join.
    Earlier layouts of older RTL took up to 48.6 minutes and 6.5 GB on a
    loaded machine, and one was ended by the out-of-memory killer in clock
    tree synthesis while other jobs held most of the memory.

@@ -100,11 +100,12 @@ The full-size design is synthesized unit by unit and timed whole by
 `make synth`. On the release 1.0 RTL every path of the layout estimate and
 the timing of the whole design meet 400 MHz at the slow corner, the whole
 design with 6 ps to spare (two runs, the same figure), with 2,599,694 cells
-and 842,215 um2. On the RTL with stride-2 F(2x2) every path of the layout
-estimate still meets the clock, but the timing of the whole design misses it
-by 147 ps (two runs, the same figure), with 2,634,513 cells and
-846,325 um2. Its worst path is the INT8 post-processing lanes' residual add,
-whose RTL did not change (see Known issues, Synthesis and layout). `make gls`
+and 842,215 um2. On the current RTL, with stride-2 F(2x2), every path of the
+layout estimate still meets the clock, but the timing of the whole design
+misses it by 36 ps (1.4% of the period), with 2,647,694 cells and
+847,433 um2. Its worst path is a partial product of the INT8 post-processing
+lanes' requantization. The miss is listed in Known issues, Synthesis and
+layout, with the two attempts that brought it down from 147 ps. `make gls`
 passes on the netlists of both. It leaves reset from X with every control
 output known and runs one top-level case.
 
