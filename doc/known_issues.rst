@@ -26,7 +26,7 @@ Weaknesses
    * - Item
      - Reason
    * - CI time on two processors
-     - the latest run of ``.ci/run`` used 12,450 s of processor time, about 6,200 s on 2 processors against the two-hour budget, against 12,966 s in the run before it. Of the changes to the CI steps, that run measured only the mutant runner's, which now runs one case at a time for each mutant and links the generated cases instead of generating them again. The README, CI, gives each step. In that run ``make coverage`` still ran the 102 cases that ``dv/cov/cases.list`` did not name, and built 13 testbenches for them (3,164 s in all). The list has since been chosen again (55 cases on 9 testbenches), and ``make coverage`` alone on a clean clone then took 1,569 s, so a whole run would need about 10,900 s (the two figures added, not one run), about 5,400 s on 2 processors against the two-hour budget. The list was chosen before the later stride-2 cases and cover points were added, so ``make coverage`` runs those 30 cases as well, and whether the listed cases and they reach the new cover points was not measured. Should they miss one, ``make coverage`` runs every case that the list leaves out, which adds about 4,600 s of cases and the builds of their testbenches, so choose the list again. In ``make mutants`` the two waived rows run their whole lists (681 s), and M49 and M50 are killed only by stride-2 cases near the end of the post-processing list (751 s). Every top-level case compiles the design again in the simulator, about 1.5 s for each of 393 cases, because the simulator shares no compile under the random two-state start (Tool flow).
+     - the latest run of ``.ci/run`` used 15,746 s of processor time, because its coverage list missed a new cover point and ``make coverage`` then ran every case (6,593 s). With the list chosen again, ``make coverage`` alone took 1,205 s, so a whole run needs about 10,360 s, about 5,200 s on 2 processors against the two-hour budget (the README, CI, gives each step). A new case that reaches a point that the listed cases miss brings the whole fallback back, so choose the list again (``make coverage-select``) whenever cases or cover points are added. In ``make mutants`` the two waived rows run their whole lists, and M49 and M50 are killed only by cases late in the post-processing list (380 s each). Every top-level case compiles the design again in the simulator, about 1.5 s for each of some 400 cases.
    * - Stride-2 F(2x2) at other IN row pitches
      - the phase rows of an INT8 step fall in distinct banks only at an IN row pitch of 2 modulo 16 words. At 4 modulo 16, the pitch that suits the other modes, the 112x112x64-to-64 INT8 layer with PAD keeps the array busy in 50.00% of cycles from first to last tile (92,416 of 184,831) and takes 197,790 cycles, 1.263 times direct stride 2, against 98.31% and 0.683 times at 2 modulo 16 (``make perf``, ``measure_112x112_stride2_f2_pitch4`` and ``measure_112x112_stride2_f2``). Give a stride-2 F(2x2) layer an IN row pitch of 2 modulo 16 where its regions allow it.
    * - Stride-2 F(2x2) with a 7x7 output

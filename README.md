@@ -188,34 +188,30 @@ To try a clean clone as CI sees it, run `env -i PATH="$PATH" TERM=dumb
 
 On the release 1.0 RTL a run of `.ci/run` on a clean clone with an empty
 environment, alone on an 8-processor machine, passed every step in 1,406 s,
-with 10,349 s of processor time by its closing line. With stride-2 F(2x2),
-a run on a clean clone with an empty environment, on the same machine while
-it also ran layouts (load average 20 to 26), passed every step in 1,983 s,
-with 12,966 s of processor time, about 6,500 s on 2 processors against a
-two-hour CI budget. Of that, `make test` took 5,992 s for its 881 cases and
-`make coverage` 3,185 s.
+with 10,349 s of processor time by its closing line.
 
-The latest run, on a clean clone with an empty environment while the shared
-machine also ran other jobs (load average 23 to 37), passed every
-step (888 passed, 0 failed) in 2,695 s, with 12,450 s of processor time,
-about 6,200 s on 2 processors. Its steps took:
+The latest run, on the current RTL and on a clean clone with an empty
+environment, passed every step (930 passed, 0 failed) in 2,121 s on the
+shared 8-processor machine (load average 14 to 17). Its steps took:
 
 | Step | Processor time | What it spent |
 |---|---|---|
-| `make test` | 5,966 s | 5,822 s in its 881 cases, beside which the model's self-checks ran |
-| `make coverage` | 3,164 s | 13 testbench builds (1,522 s, the top level 811 s) and 153 cases: the 51 of `dv/cov/cases.list` and 102 newer ones that it does not name yet |
-| `make mutants` | 1,945 s | 1,858 s in the cases of the 53 rows and 63 s in 24 runs on the unchanged design. The two waived rows run their whole lists (681 s), and M49 and M50 (751 s) are killed only by cases late in the post-processing list |
-| `make formal` | 1,248 s | 17 proof tasks, the sequencer's 10 about 75 to 125 s each |
-| `make lint` | 72 s | |
-| `make cases` | 49 s | |
+| `make test` | 6,064 s | its 923 cases, beside which the model's self-checks ran |
+| `make coverage` | 6,593 s | the 55 cases of the coverage list and 30 newer ones missed the cover point `c_stride2_wino2_fp16_narrow`, so the 468 cases that the list leaves out ran as well, as the runner does in that case |
+| `make mutants` | 1,879 s | the 51 rows, 49 killed and 2 waived. The two waived rows run their whole lists, and M49 and M50 are killed only by cases late in the post-processing list (380 s each) |
+| `make formal` | 1,086 s | 17 proof tasks |
+| `make lint` | 69 s | |
+| `make cases` | 50 s | |
 | `make elab`, `make tools-check` | 2 s | |
 
-After that run the coverage list was chosen again (`make coverage-select`),
-and it now names 55 cases on 9 testbenches. `make coverage` alone on a
-clean clone, with the shared machine busy, then passed with 99.9% of lines,
-99.5% of branches and 94 of 94 cover points, in 1,569 s of processor time
-against 3,164 s in that run. A whole run was not repeated with the new list.
-Adding the two figures gives about 10,900 s, or 5,400 s on 2 processors.
+In all it used 15,746 s of processor time. The coverage list was then
+chosen again from that run's data of every case (`make coverage-select`),
+and names 61 cases on 8 testbenches. `make coverage` alone on a clean clone
+then passed with 99.9% of lines, 99.4% of branches and 118 of 118 cover
+points, in 1,205 s of processor time. With that figure in place of the
+coverage step's, a whole run takes about 10,360 s, or 5,200 s on
+2 processors against the two-hour budget. That sum was not measured as one
+run.
 
 A simulator run holds one slot, and a proof task in prove mode two. The load
 average of a run exceeds its slots (see Known issues, Load of the CI run).
