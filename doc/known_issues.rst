@@ -26,7 +26,7 @@ Weaknesses
    * - Item
      - Reason
    * - CI time on two processors
-     - the latest run of ``.ci/run`` used 15,746 s of processor time, because its coverage list missed a new cover point and ``make coverage`` then ran every case (6,593 s). With the list chosen again, ``make coverage`` alone took 1,205 s, so a whole run needs about 10,360 s, about 5,200 s on 2 processors against the two-hour budget (the README, CI, gives each step). A new case that reaches a point that the listed cases miss brings the whole fallback back, so choose the list again (``make coverage-select``) whenever cases or cover points are added. In ``make mutants`` the two waived rows run their whole lists, and M49 and M50 are killed only by cases late in the post-processing list (380 s each). Every top-level case compiles the design again in the simulator, about 1.5 s for each of some 400 cases.
+     - the latest run of ``.ci/run`` used 10,625 s of processor time, about 5,300 s on 2 processors against the two-hour budget (the README, CI, gives each step). The run before it used 15,746 s, because its coverage list missed a new cover point and ``make coverage`` then ran every case (6,593 s against 1,175 s). A new case that reaches a point that the listed cases miss brings that fallback back, so choose the list again (``make coverage-select``) whenever cases or cover points are added. In ``make mutants`` the two waived rows run their whole lists, and M49 and M50 are killed only by cases late in the post-processing list (about 380 s each). Every top-level case compiles the design again in the simulator, about 1.5 s for each of some 400 cases.
    * - Stride-2 F(2x2) at other IN row pitches
      - the phase rows of an INT8 step fall in distinct banks only at an IN row pitch of 2 modulo 16 words. At 4 modulo 16, the pitch that suits the other modes, the 112x112x64-to-64 INT8 layer with PAD keeps the array busy in 50.00% of cycles from first to last tile (92,416 of 184,831) and takes 197,790 cycles, 1.263 times direct stride 2, against 98.31% and 0.683 times at 2 modulo 16 (``make perf``, ``measure_112x112_stride2_f2_pitch4`` and ``measure_112x112_stride2_f2``). Give a stride-2 F(2x2) layer an IN row pitch of 2 modulo 16 where its regions allow it.
    * - Stride-2 F(2x2) with a 7x7 output

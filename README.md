@@ -191,27 +191,25 @@ environment, alone on an 8-processor machine, passed every step in 1,406 s,
 with 10,349 s of processor time by its closing line.
 
 The latest run, on the current RTL and on a clean clone with an empty
-environment, passed every step (930 passed, 0 failed) in 2,121 s on the
-shared 8-processor machine (load average 14 to 17). Its steps took:
+environment, passed every step (930 passed, 0 failed) in 1,417 s on the
+shared 8-processor machine (load average 14 to 19), with 10,625 s of
+processor time, about 5,300 s on 2 processors against the two-hour budget.
+Its steps took:
 
 | Step | Processor time | What it spent |
 |---|---|---|
-| `make test` | 6,064 s | its 923 cases, beside which the model's self-checks ran |
-| `make coverage` | 6,593 s | the 55 cases of the coverage list and 30 newer ones missed the cover point `c_stride2_wino2_fp16_narrow`, so the 468 cases that the list leaves out ran as well, as the runner does in that case |
-| `make mutants` | 1,879 s | the 51 rows, 49 killed and 2 waived. The two waived rows run their whole lists, and M49 and M50 are killed only by cases late in the post-processing list (380 s each) |
-| `make formal` | 1,086 s | 17 proof tasks |
-| `make lint` | 69 s | |
-| `make cases` | 50 s | |
+| `make test` | 6,331 s | its 923 cases, beside which the model's self-checks ran |
+| `make mutants` | 1,980 s | the 51 rows, 49 killed and 2 waived. The two waived rows run their whole lists, and M49 and M50 are killed only by cases late in the post-processing list (about 380 s each) |
+| `make coverage` | 1,175 s | the 61 cases of `dv/cov/cases.list` on 8 testbenches, 99.9% of lines, 99.4% of branches and 118 of 118 cover points |
+| `make formal` | 1,032 s | 17 proof tasks |
+| `make lint` | 59 s | |
+| `make cases` | 45 s | |
 | `make elab`, `make tools-check` | 2 s | |
 
-In all it used 15,746 s of processor time. The coverage list was then
-chosen again from that run's data of every case (`make coverage-select`),
-and names 61 cases on 8 testbenches. `make coverage` alone on a clean clone
-then passed with 99.9% of lines, 99.4% of branches and 118 of 118 cover
-points, in 1,205 s of processor time. With that figure in place of the
-coverage step's, a whole run takes about 10,360 s, or 5,200 s on
-2 processors against the two-hour budget. That sum was not measured as one
-run.
+The run before it used 15,746 s, because its coverage list missed a cover
+point of the newest stride-2 cases, and `make coverage` then ran every case
+that the list leaves out (6,593 s). The list was chosen again from that
+run's data (`make coverage-select`).
 
 A simulator run holds one slot, and a proof task in prove mode two. The load
 average of a run exceeds its slots (see Known issues, Load of the CI run).
