@@ -56,36 +56,33 @@ module pnp_seq_strip
   logic [7:0] row_step;
   logic rows_done;
 
-  assign tw_log = (i_cfg.mode == MODE_WINO2) ? 3'd1 : ((i_cfg.mode == MODE_WINO4) ? 3'd2 : 3'd4);
+  assign tw_log = tile_w_log(i_cfg.mode);
   assign k_size = (i_cfg.mode inside {MODE_CONV1, MODE_MATMUL}) ? DIM_W'(1) : DIM_W'(3);
-  // Output columns of tile columns
-  function automatic tile_t cols_of(input logic [2:0] tw, input logic wino_s2, input tile_t tiles);
-    return wino_s2 ? (tiles << 1) + tiles : tiles << tw;
-  endfunction
 
+  // Output columns of the strip's stores
   assign store_w = i_cfg.pooled ? i_cfg.out_w >> 1 : i_cfg.out_w;
-  assign store_cols_full = i_cfg.pooled ? cols_of(
-      tw_log, i_cfg.wino_s2, ntc_r
-  ) >> 1 : cols_of(
-      tw_log, i_cfg.wino_s2, ntc_r
+  assign store_cols_full = i_cfg.pooled ? tile_px(
+      i_cfg.wino_s2, tw_log, ntc_r
+  ) >> 1 : tile_px(
+      i_cfg.wino_s2, tw_log, ntc_r
   );
-  assign next_store_col0 = i_cfg.pooled ? cols_of(
-      tw_log, i_cfg.wino_s2, next_tc0_r
-  ) >> 1 : cols_of(
-      tw_log, i_cfg.wino_s2, next_tc0_r
+  assign next_store_col0 = i_cfg.pooled ? tile_px(
+      i_cfg.wino_s2, tw_log, next_tc0_r
+  ) >> 1 : tile_px(
+      i_cfg.wino_s2, tw_log, next_tc0_r
   );
 
   // Input columns of a strip carry the halo of its outer tiles
   function automatic logic signed [DIM_W:0] in_x0_of(input logic [2:0] tw, input logic wino_s2,
                                                      input logic stride2, input logic pad,
                                                      input tile_t tc0);
-    return ((DIM_W + 1)'(cols_of(tw, wino_s2, tc0)) << stride2) - (pad ? 1 : 0);
+    return ((DIM_W + 1)'(tile_px(wino_s2, tw, tc0)) << stride2) - (pad ? 1 : 0);
   endfunction
 
   function automatic logic [DIM_W-1:0] in_cols_of(input logic [2:0] tw, input logic wino_s2,
                                                   input logic stride2, input logic [DIM_W-1:0] k,
                                                   input tile_t ntc);
-    return ((DIM_W'(cols_of(tw, wino_s2, ntc)) - DIM_W'(1)) << stride2) + k;
+    return ((DIM_W'(tile_px(wino_s2, tw, ntc)) - DIM_W'(1)) << stride2) + k;
   endfunction
 
   // Count last-strip batch rows
@@ -136,10 +133,10 @@ module pnp_seq_strip
           first_r <= 1'b0;
           next_tc0_r <= tc0_r + i_cfg.strip_tc;
           in_x0_r <= in_x0_of(tw_log, i_cfg.wino_s2, i_cfg.stride2, i_cfg.pad, tc0_r);
-          store_col0_r <= i_cfg.pooled ? cols_of(
-              tw_log, i_cfg.wino_s2, tc0_r
-          ) >> 1 : cols_of(
-              tw_log, i_cfg.wino_s2, tc0_r
+          store_col0_r <= i_cfg.pooled ? tile_px(
+              i_cfg.wino_s2, tw_log, tc0_r
+          ) >> 1 : tile_px(
+              i_cfg.wino_s2, tw_log, tc0_r
           );
         end
         2'd1: begin
