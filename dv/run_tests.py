@@ -119,7 +119,6 @@ class Sessions:
             stopped = self.stopped
         if stopped:
             kill_session(proc)
-        return not stopped
 
     def remove(self, proc):
         with self.lock:
