@@ -448,6 +448,10 @@ zero. The register header carries the same layout for software.
      - [17]
      - FENCE
      - wait for every older descriptor to complete
+   * - 0
+     - [18]
+     - SPARSE
+     - INT8 F(2x2) weights given as pruned Winograd-domain sets (see Sparse Winograd-domain weights)
    * - 1
      - [15:0], [31:16]
      - IN_W, IN_H
@@ -596,6 +600,8 @@ modes with 16 x 1 tiles: direct 3x3, depthwise, 1x1 and matrix multiply. S is
      - pooled size floor(OUT_W/2) x floor(OUT_H/2)
    * - pair bytes
      - bytes of one (output block, input block) weight block: 576 (3x3 INT8), 64 (1x1 INT8), 96 (depthwise INT8); 1,152, 128 and 160 in FP16
+   * - NP
+     - ceil(IB/2) pairs of input blocks, used with SPARSE
    * - band input rows
      - (BAND_ROWS*TH - 1)*S + K, which is 6*BAND_ROWS + 1 in stride-2 F(2x2)
    * - band input columns
@@ -626,10 +632,10 @@ like any other (see Errors).
      - MODE is 6 or more
    * - 2
      - FMT_MODE
-     - F(4x4) with INT8
+     - F(4x4) with INT8, or SPARSE with FP16 or with a MODE other than F(2x2)
    * - 3
      - STRIDE_MODE
-     - STRIDE2 with F(4x4) or with matrix multiply
+     - STRIDE2 with F(4x4), with matrix multiply or with SPARSE
    * - 4
      - PAD_MODE
      - PAD with 1x1 or matrix multiply
@@ -647,7 +653,7 @@ like any other (see Errors).
      - BAND_ROWS is 0, or odd with pooling in a direct mode
    * - 9
      - BLOCKS
-     - BLOCKS is 0, or above 32 in the resident order
+     - BLOCKS is 0, or above 32 in the resident order, or odd and below IB with SPARSE in the streaming order
    * - 10
      - REGION_FIT
      - a region used by the layer, or a scratchpad source or destination tensor, runs past scratchpad word 65,535 (regions are sized for BAND_ROWS as given, even where it exceeds TR, and the IN regions for the planes of Region shapes)
@@ -656,7 +662,7 @@ like any other (see Errors).
      - two regions used by the layer overlap, or a scratchpad source or destination tensor overlaps one of them
    * - 12
      - GROUP_FIT
-     - a weight group or chunk does not fit half the weight buffer (131,072 bytes) or half the parameter buffer (256 records). In the resident order a group holds min(BLOCKS, OB) output blocks, each with IB pair blocks (one in depthwise) and 8 records. In the streaming order min(BLOCKS, IB) pair blocks are counted for a chunk, which no chunk exceeds, and the parameter half holds the 8 records of one output block
+     - a weight group or chunk does not fit half the weight buffer (131,072 bytes) or half the parameter buffer (256 records). In the resident order a group holds min(BLOCKS, OB) output blocks, each with IB pair blocks (one in depthwise) and 8 records. In the streaming order min(BLOCKS, IB) pair blocks are counted for a chunk, which no chunk exceeds, and the parameter half holds the 8 records of one output block. With SPARSE a resident group holds NP sets of 1,664 bytes per output block, and a streaming chunk ceil(min(BLOCKS, IB)/2) sets
    * - 13
      - PITCH
      - a region's row pitch is below its words per row (also for a region of one row), or its plane pitch below rows times row pitch while it holds more than one plane
@@ -725,6 +731,35 @@ A depthwise layer has one block per channel block, at
 weight is a little-endian FP16 value. INT8 weights are signed and
 symmetric (no zero point). Weights of input lanes at or beyond IN_C are
 ignored.
+
+Sparse sets
+^^^^^^^^^^^
+
+With SPARSE the weights are already in the Winograd domain and pruned. For
+each output block ob and pair j of input blocks (2j and 2j + 1) one set of
+1,664 bytes (52 words of 32 bytes) is stored at
+``WGT_ADDR + (ob*NP + j)*1664``. Entry (p, o, k), for Winograd position
+``p = 4*row + column`` (0 to 15), output lane o and input lane k, holds a
+12-bit signed value u (-2,048 to 2,047) and a select bit s. It weights input
+channel ``8*(2j + s) + k`` of position p for output channel ``8*ob + o``,
+and the other block's lane k gets weight 0 at that position.
+
+.. list-table:: Sparse set layout
+   :header-rows: 1
+
+   * - Bytes
+     - Contents
+   * - 0 to 127
+     - select bits: s of entry (p, o, k) is bit ``p*64 + o*8 + k`` of this little-endian 1,024-bit field (bit b is bit b mod 8 of byte b/8)
+   * - 128 + 96*p to 223 + 96*p
+     - values of position p: u of entry (p, o, k) is bits ``12*(o*8 + k)`` to ``12*(o*8 + k) + 11`` of this little-endian 768-bit field, two's complement
+
+An entry whose select names a lane at or beyond IN_C contributes nothing,
+because that lane's input is zero and the weight sum leaves it out (see
+INT8 pipeline). With an odd IB the last pair has no block 2j + 1, so its
+entries should have s clear. A weight group or chunk stores its sets one
+after another in the order of the weights in memory, so a half of the
+weight buffer holds 78 sets.
 
 Parameter records
 ~~~~~~~~~~~~~~~~~
@@ -802,7 +837,10 @@ conflict-free across the banks. Stride-2 F(2x2) reads every second row of
 IN. An INT8 step reads at most 16 words there, 4 rows by 4 words at the first
 tile of a tile row and 4 rows by 3 new words at each later tile, and an IN
 row pitch of 2 modulo 16 puts them in distinct banks. An FP16 step reads the
-same pixels, one a word, over its four cycles. Other pitches are legal, and
+same pixels, one a word, over its four cycles. A SPARSE step reads the same
+window from two planes of IN, 8 words at each later tile and 16 at the first
+tile of a tile row, and an IN row pitch of 4 modulo 16 with an IN plane pitch
+of 2 modulo 4 puts them in distinct banks. Other pitches are legal, and
 their bank conflicts cost cycles, never data.
 
 Resident tensors
@@ -987,6 +1025,16 @@ also when IB is at most BLOCKS and the whole input would fit.
 In both cases the band's output, every output block, is stored after its last
 batch.
 
+With SPARSE a pass serves a pair of input blocks instead of one block. Each
+output block takes NP passes, pair 0 to NP - 1, each with the pair's set
+and the whole batch, in both loop orders. In the streaming order the chunks
+hold whole pairs: the NP pairs are split into n = ceil(NP/(BLOCKS/2))
+chunks, or one chunk when BLOCKS is at least IB, whose sizes in pairs differ
+by at most one, the first NP mod n chunks holding floor(NP/n) + 1 pairs. A
+chunk's input blocks are those of its pairs, so with an odd IB the last chunk
+holds one block fewer than twice its pairs. IB = 20 with BLOCKS 8 thus gives
+chunks of 4, 3 and 3 pairs (8, 6 and 6 blocks).
+
 In stride-2 F(2x2) every (output block, input block) pair is computed as four
 passes, phases 0, 1, 2 and 3 in that order, each with its own weight set and
 the whole batch. This holds in both loop orders, for every chunk, with KEEP
@@ -1028,6 +1076,34 @@ tile column shares its word with the first pixel of the same row of the next
 tile. When a tile at an even tile column is the last of its row in the strip,
 its third pixel is written with an upper pixel block of any value, which the
 store clips.
+
+Sparse Winograd-domain weights
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An INT8 F(2x2) layer with stride 1 can take its weights as pruned
+Winograd-domain sets (see Sparse sets) when you set SPARSE. In each
+position, output lane and input lane at most one block of a pair of input
+blocks has a nonzero weight, so every multiplier does the useful product of
+one of the two blocks and a pass covers the pair. The layer then makes half
+the passes of the dense layer, with the same tiles, batches, bands, strips,
+loop orders, residual and pooling. Its results follow the INT8 pipeline's
+SPARSE steps.
+
+A sparse set is 1,664 bytes against 1,152 for the two dense pair blocks it
+replaces, so the layer reads 1.44 times the weight bytes of the dense layer,
+and a set fills in more cycles than a dense set. The mode pays when each pass
+is long enough to hide its set:
+
+- A set reaches the array about 35 cycles after the swap that starts the
+  pass before, so passes of fewer than about 35 tiles leave the array waiting.
+  Batches of whole tile rows reach 64 tiles on most layers. Where a tile row
+  is short (a 56-pixel row has 28 tiles), choose an even BAND_ROWS so that a
+  batch holds two rows or more.
+- In the streaming order each chunk loads its sets behind the compute of the
+  chunk before. A set is 52 beats, about 65 cycles at 80% read ready, so
+  batches of fewer tiles than that run at the pace of the weight reads, and
+  below about 33 tiles the dense layer is faster. Deep layers with small
+  images (7x7 and 14x14) are such layers.
 
 Layers in flight
 ~~~~~~~~~~~~~~~~
@@ -1112,6 +1188,32 @@ stride-2 output, and steps 2 to 6 are unchanged. In step 2, ``wsum[o]`` still
 sums all nine raw taps. Each phase pass contributes the raw taps of its own
 phase, so the four passes of a block pair take every tap once.
 
+With SPARSE, steps 1 to 3 of the INT8 pipeline are replaced by the four
+below, and steps 4 to 7 are unchanged.
+
+#. ``V = B^T d B`` of each input lane's 4x4 tile, as in F(2x2), with V = 0
+   for lanes at or beyond IN_C. For position p and output channel o,
+   ``M[p] = sum over pairs j and lanes k of u * V[p][8*(2j + s) + k]``, with
+   u and s of entry (p, o, k) of set (ob, j).
+#. ``acc = sat36(A^T M A)``, without the division by 4, where ``sat36``
+   clamps to the signed 36-bit range. Only extreme weights and inputs reach
+   it (see Accumulator bound), and it changes no result of the next step.
+#. ``t = sat32(acc - 4 * ZP_IN * wsum[o] + 4 * bias[o])``, where ``wsum[o]``
+   is the sum of u over the entries (5, o, k) of every set of output block
+   ob whose channel ``8*(2j + s) + k`` is below IN_C. Position 5 is (1, 1),
+   where a constant input ZP_IN gives ``V = 4 * ZP_IN`` and every other
+   position gives 0.
+#. ``y = sat32((t * mult[o] + round(shift + 2)) >>> (shift + 2))``, with the
+   shift field of the parameter record, so shifts of 0 to 63 stay legal and a
+   record means the same as in a dense layer.
+
+Because t is four times the value of a dense layer with the same weights,
+the clamp of step 3 is reached at a quarter of the dense range. A dense
+kernel g whose block 2j + 1 is zero, stored as ``u = (2G) g (2G)^T`` of
+block 2j with every s clear, therefore gives bytes identical to INT8 direct
+and F(2x2) with the same parameters wherever ``acc - ZP_IN * wsum[o] +
+bias[o]`` of the dense layer lies within -2^29 to 2^29 - 1.
+
 Accumulator bound
 ~~~~~~~~~~~~~~~~~
 
@@ -1131,6 +1233,13 @@ With ``|w|, |x| <= 128``:
   of ``A^T M A`` or ``A'^T M A'`` sums at most 9 accumulator entries: at most
   2^35.4 in F(2x2) and 2^36.2 in stride-2 F(2x2), inside the 38 bits of the
   output transform. The division by 4 is exact.
+- SPARSE: ``|u| <= 2,048`` and ``|V| <= 512``, so a product is at most
+  2^20 (22 bits signed), and the 4,096 entries of 8,192 input channels sum
+  to at most 2^32. The sum of 9 entries in ``A^T M A`` can reach 2^35.2,
+  beyond the signed 36-bit range, and ``sat36`` clamps it. The correction
+  ``4 * (bias - ZP_IN * wsum)`` is below 2^34 in magnitude, so a clamped
+  value still saturates step 3 the same way. The weight sum of position
+  (1, 1) is at most 2^23 in magnitude.
 - Step 2 can exceed 32 bits (``ZP_IN * wsum`` reaches 2^30.2 and the bias
   2^31) and saturates.
 

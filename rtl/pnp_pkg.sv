@@ -71,6 +71,12 @@ package pnp_pkg;
   // A requester other than the input transform wins a bank after this many lost cycles
   localparam int unsigned SPAD_AGE_MAX = 8;
 
+  // Sparse set: select words, then three value words per position
+  localparam int unsigned SPARSE_SET_WORDS = 52;
+  localparam int unsigned SPARSE_SEL_WORDS = 4;
+  localparam int unsigned SPARSE_POS_WORDS = 3;
+  localparam int unsigned SPARSE_VALUE_W = 12;
+
   // Ring and descriptor
   localparam int unsigned IDX_W = 12;
   localparam int unsigned DESC_BYTES = 128;
@@ -221,6 +227,7 @@ package pnp_pkg;
     logic stride2;
     logic pad;
     logic keep;
+    logic sparse;
     logic stream;
     logic src_spad;
     logic dst_spad;
@@ -271,6 +278,7 @@ package pnp_pkg;
     d.stride2 = w[0][5];
     d.pad = w[0][6];
     d.keep = w[0][7];
+    d.sparse = w[0][18];
     d.post.act = act_e'(w[0][9:8]);
     d.post.pool = pool_e'(w[0][11:10]);
     d.post.res_en = w[0][12];
@@ -363,13 +371,18 @@ package pnp_pkg;
   // One array step: one tile of one pass. In F(4x4) round is the position
   // round; in stride-2 F(2x2) it is the phase 2*p + q, and the tile reads
   // region rows iy + p + 2*a and columns ix + q + 2*b (a, b = 0..3).
+  // A sparse step reads the pair's second block from pair_base with
+  // pair_mask; with pair_mask zero that plane is not read.
   typedef struct packed {
     mode_e mode;
     logic fp16;
     logic stride2;
+    logic sparse;
     logic [1:0] round;
     logic [LANES-1:0] lane_mask;
+    logic [LANES-1:0] pair_mask;
     spad_addr_t plane_base;
+    spad_addr_t pair_base;
     logic [15:0] row_pitch;
     logic [12:0] ix;
     logic [10:0] iy;
@@ -390,11 +403,14 @@ package pnp_pkg;
     logic fp16;
     // Stride-2 layer; with MODE_WINO2 the round is the phase
     logic stride2;
+    // Sparse set of a pair of input blocks; in_mask and pair_mask are their lanes
+    logic sparse;
     logic half;
     logic [WBUF_AW-2:0] word;
     logic [3:0] tap;
     logic [1:0] round;
     logic [LANES-1:0] in_mask;
+    logic [LANES-1:0] pair_mask;
     logic sum_clear;
     logic sum_last;
     logic buffer;
@@ -406,6 +422,7 @@ package pnp_pkg;
     mode_e mode;
     logic fp16;
     logic stride2;
+    logic sparse;
     logic [6:0] tiles;
     logic [10:0] tile_cols;
     logic pool_pairs;
@@ -425,11 +442,12 @@ package pnp_pkg;
     logic par_last;
   } job_t;
 
-  typedef logic signed [ELEM_W-1:0] elem_t;
   typedef logic signed [WREG_W-1:0] wreg_t;
   typedef logic signed [PSUM_W-1:0] psum_t;
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [WSUM_W-1:0] wsum_t;
+
+  typedef logic signed [ELEM_W-1:0] elem_t;
 
   // Array operand: an INT8 value sign-extended from ELEM_W (inputs) or WREG_W
   // (weights) bits, or the bits of an FP32 value in FP16 layers
@@ -437,6 +455,11 @@ package pnp_pkg;
 
   typedef opnd_t [GROUPS-1:0][LANES-1:0] vin_t;
   typedef opnd_t [LANES-1:0][LANES-1:0] wset_t;
+
+  // Sparse steps: V of the pair's second block, and per cell (output lane,
+  // input lane) the select of that block. Zero in every other mode.
+  typedef elem_t [GROUPS-1:0][LANES-1:0] vpair_t;
+  typedef logic [LANES-1:0][LANES-1:0] wsel_t;
   typedef psum_t [GROUPS-1:0][LANES-1:0] psums_t;
   typedef wsum_t [LANES-1:0] wsums_t;
 

@@ -164,6 +164,8 @@
 #define PNP_DESC_IRQ_MASK       0x00010000u
 #define PNP_DESC_FENCE_SHIFT    17u
 #define PNP_DESC_FENCE_MASK     0x00020000u
+#define PNP_DESC_SPARSE_SHIFT   18u
+#define PNP_DESC_SPARSE_MASK    0x00040000u
 
 /* MODE values */
 #define PNP_MODE_DIRECT 0u
@@ -172,6 +174,12 @@
 #define PNP_MODE_DW     3u
 #define PNP_MODE_CONV1  4u
 #define PNP_MODE_MATMUL 5u
+
+/* Sparse set of one output block and one pair of input blocks */
+#define PNP_SPARSE_SET_BYTES    1664u
+#define PNP_SPARSE_SEL_OFFSET   0u
+#define PNP_SPARSE_VALUE_OFFSET 128u
+#define PNP_SPARSE_POS_BYTES    96u
 
 /* ACT and POOL values */
 #define PNP_ACT_NONE  0u
