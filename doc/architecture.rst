@@ -258,6 +258,42 @@ and at most 0.75 times the cycles of direct stride 2. The per-pixel ratio is
 16-pixel tile of each 56-pixel row idle. ``make perf`` runs that layer in
 both modes and in FP16.
 
+Sparse Winograd-domain weights
+------------------------------
+
+A layer with SPARSE is an INT8 F(2x2) layer whose weights arrive already
+transformed and pruned, so that in each position, output lane and input
+lane only one block of a pair of input blocks carries a weight. Each cell
+keeps a select bit beside its weight and takes V of its lane from one of the
+two blocks, so one pass covers a pair and an output block takes NP passes
+instead of IB. Tiles, batches, bands, strips and both loop orders are those
+of dense F(2x2).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Unit
+     - Change
+   * - ``pnp_seq``
+     - checks 2, 3, 9 and 12 as changed, 52-word sets in the weight group and chunk sizes, streaming chunks of whole pairs, one pass per pair. Each step carries ``sparse``, ``pair_base`` and ``pair_mask`` for block 2j + 1 beside ``plane_base`` and ``lane_mask`` of block 2j, each weight request ``sparse`` and ``pair_mask``, and each drain job ``sparse``
+   * - ``pnp_itx``
+     - reads the window from both planes of the pair, new columns only, and forms B^T d B for 16 channels a step. Block 2j + 1 leaves on ``o_v_pair``. A step whose ``pair_mask`` is zero reads nothing from the second plane
+   * - ``pnp_ktx``
+     - reads a set's 52 words two a cycle, sign-extends the values into group p's shadow set for position p and writes the select bits beside them on ``o_wset_sel``, with no transform. The weight sum adds the values of position (1, 1) whose selected lane lies inside the channel count
+   * - ``pnp_mac``
+     - a select bit per cell in the shadow and the active set, and a 2:1 multiplexer that picks V of block 2j or 2j + 1 in the register stage in front of the multiplier
+   * - ``pnp_acc``
+     - A^T M A without the division by 4, clamped to 36 bits signed
+   * - ``pnp_vpu``
+     - the correction term times four and two more places of shift
+   * - ``pnp_cmd``, ``pnp_dma``, ``pnp_spad``
+     - none. The descriptor bit is decoded with the rest, and a set is loaded like any weight block
+
+The input transform's 16 ports already cover a sparse step, which reads 8
+words and 16 at the first tile of a tile row. The specification gives the
+IN pitches that keep those words in distinct banks.
+
 Post-processing
 ---------------
 
