@@ -286,7 +286,7 @@ field is ignored without an error. A write applies only the bytes whose
      - MAC_BUSY_LO
      - RO
      - 0
-     - bits 31:0 of the count of cycles in which the MAC array works on a tile step; an FP16 step counts four cycles, and an idle step none
+     - bits 31:0 of the count of cycles in which the MAC array works on a tile step; an FP16 step counts four cycles, a SPARSE step, which serves a pair of input blocks, one, and an idle step none
    * - 0x05C
      - MAC_BUSY_HI
      - RO
@@ -1195,9 +1195,8 @@ below, and steps 4 to 7 are unchanged.
    for lanes at or beyond IN_C. For position p and output channel o,
    ``M[p] = sum over pairs j and lanes k of u * V[p][8*(2j + s) + k]``, with
    u and s of entry (p, o, k) of set (ob, j).
-#. ``acc = sat36(A^T M A)``, without the division by 4, where ``sat36``
-   clamps to the signed 36-bit range. Only extreme weights and inputs reach
-   it (see Accumulator bound), and it changes no result of the next step.
+#. ``acc = A^T M A``, without the division by 4. It fits the signed 36-bit
+   range of every layer (see Accumulator bound).
 #. ``t = sat32(acc - 4 * ZP_IN * wsum[o] + 4 * bias[o])``, where ``wsum[o]``
    is the sum of u over the entries (5, o, k) of every set of output block
    ob whose channel ``8*(2j + s) + k`` is below IN_C. Position 5 is (1, 1),
@@ -1235,11 +1234,12 @@ With ``|w|, |x| <= 128``:
   output transform. The division by 4 is exact.
 - SPARSE: ``|u| <= 2,048`` and ``|V| <= 512``, so a product is at most
   2^20 (22 bits signed), and the 4,096 entries of 8,192 input channels sum
-  to at most 2^32. The sum of 9 entries in ``A^T M A`` can reach 2^35.2,
-  beyond the signed 36-bit range, and ``sat36`` clamps it. The correction
-  ``4 * (bias - ZP_IN * wsum)`` is below 2^34 in magnitude, so a clamped
-  value still saturates step 3 the same way. The weight sum of position
-  (1, 1) is at most 2^23 in magnitude.
+  to at most 2^32. An output of ``A^T M A`` sums 9 entries of M, but the 9
+  transformed inputs of one tile cannot all reach 512 in magnitude together:
+  a search over the extreme input tiles and weights gives at most 7,836,166
+  for one entry, so an output stays within 4,096 * 7,836,166 (2^34.9) and fits 36
+  bits signed. The weight sum of position (1, 1) is at most 2^23 in
+  magnitude.
 - Step 2 can exceed 32 bits (``ZP_IN * wsum`` reaches 2^30.2 and the bias
   2^31) and saturates.
 
@@ -1487,7 +1487,7 @@ strips).
      - the weight group's output blocks (resident order), every output block (streaming order)
      - the band's output rows
    * - weights
-     - one linear range: the weight group's pairs (resident order), or the pairs of one output block with the chunk's input blocks (streaming order)
+     - one linear range: the weight group's pairs (resident order), or the pairs of one output block with the chunk's input blocks (streaming order). With SPARSE the ranges hold the sets of the same blocks
      - none
    * - parameter records
      - one linear range: the weight group's records (resident order), or one output block's (streaming order)
