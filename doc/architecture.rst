@@ -69,7 +69,8 @@ Units
 
 Common blocks sit beside the units: the FIFO ``pnp_fifo``, the FP32 adder,
 multiplier and normalize-and-round stage (``pnp_fp_add``, ``pnp_fp_mul``,
-``pnp_fp_norm``, with helpers in ``pnp_fp_pkg``) and the RAM wrappers.
+``pnp_fp_norm``, with helpers in ``pnp_fp_pkg``), the carry-select adder
+``pnp_csel_add`` and the RAM wrappers.
 
 Flow of one layer
 -----------------
@@ -310,7 +311,13 @@ multiples of the prepared operand.
 Both formats run through lanes of the same depth (19 cycles), so words reach
 the output queue in beat order. In the FP16 lanes and the FP16 pooling every
 FP32 adder and multiplier normalizes its result in one stage and rounds it in
-the next, and the INT8 lanes wait at their end to match. The accumulator's
+the next, and the INT8 lanes wait one cycle at their end to match. Each INT8
+lane forms its requantization, residual and leaky-slope products from pieces
+of 16 (residual 9) by 8 bits in one stage and joins them in the next, and its
+wide sums are carry-select adders (``pnp_csel_add``), as are those of the
+FP32 multiplier and the FP16 input transform. Synthesis otherwise builds such
+a sum as a ripple chain where a unit's own timing leaves room, and the timing
+of the whole design then fails it. The accumulator's
 adders normalize and round in a single stage. A beat of the other format
 still waits until the lanes and both packers are empty, because FP16 pooling
 takes longer than INT8 packing.

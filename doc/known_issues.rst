@@ -85,7 +85,7 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Full-size synthesis on the release 1.0 RTL
      - met 400 MHz at the slow corner with 6 ps to spare in the timing of the whole design. Two runs in empty build folders gave the same netlist and reports byte for byte (2,599,694 cells, 842,215 um2), so their spread is 0 ps.
    * - Carry-select sums
-     - synthesis builds a wide sum as a ripple chain where the unit's own estimate has time to spare, and the whole-design timing then fails it. Such sums are therefore split by carry select, with both upper halves under ``keep``, at unchanged latency and results: the FP16 input transform's column and row sums of B^T d B (reduced to a sum and a carry word first, split at bits 23 and 24), the INT8 post-processing lanes' zero-point, residual and output zero-point adds and the middle and high terms of the requantization product (split at bit 16), and the join of the FP32 multipliers' quarter products (a sum and a carry word, split into 24-bit halves).
+     - synthesis builds a wide sum as a ripple chain where the unit's own estimate has time to spare, and the whole-design timing then fails it. Such sums are therefore split by carry select, with both upper halves under ``keep``, at unchanged latency and results, in one adder module (``pnp_csel_add``) with the width and the split point as parameters: the FP16 input transform's column and row sums of B^T d B (reduced to a sum and a carry word first, split at bits 23 and 24), the INT8 post-processing lanes' zero-point, residual and output zero-point adds and the middle and high terms of the requantization product (split at bit 16), and the join of the FP32 multipliers' quarter products (a sum and a carry word, split into 24-bit halves).
    * - Post-processing FP16 operands
      - every FP32 multiplier and adder of the FP16 lanes and the FP16 pooling normalizes in one stage and rounds in the next. The scale, the residual scale and the leaky slope are constant for a job, so each lane unpacks and triples them a stage ahead of the value, into registers of its own under ``keep``, and the product stage splits the value, not the operand, into quarters. With the operand recoded in the product stage, one slope net under ``dont_touch`` drove some 24 partial-product gates unbuffered, and the whole-design timing turned the unit's +18.6 ps into -121 ps.
    * - Unit synthesis

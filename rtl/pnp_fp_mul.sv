@@ -15,7 +15,6 @@ module pnp_fp_mul
 );
 
   localparam int unsigned JOIN_LOW_W = 24;
-  localparam int unsigned JOIN_HIGH_W = 48 - JOIN_LOW_W;
 
   typedef enum logic [1:0] {
     KIND_FINITE,
@@ -47,9 +46,7 @@ module pnp_fp_mul
   logic [47:0] first_carry;
   logic [47:0] join_sum;
   logic [47:0] join_carry;
-  logic [JOIN_LOW_W:0] join_low;
-  (* keep = "true" *) logic [JOIN_HIGH_W-1:0] join_high;
-  (* keep = "true" *) logic [JOIN_HIGH_W-1:0] join_high_inc;
+  logic [47:0] join_product;
 
   logic [47:0] s2_product_r;
   logic signed [9:0] s2_exp_r;
@@ -170,16 +167,20 @@ module pnp_fp_mul
   assign join_carry = ((first_sum & first_carry) | (first_sum & join_term[3]) |
                        (first_carry & join_term[3])) << 1;
 
-  // Join the quarters by carry select. Both upper halves are held under keep, or
-  // synthesis merges them into one adder behind the low carry and builds it as a
-  // ripple chain across all 48 bits.
-  assign join_low = {1'b0, join_sum[JOIN_LOW_W-1:0]} + {1'b0, join_carry[JOIN_LOW_W-1:0]};
-  assign join_high = join_sum[47:JOIN_LOW_W] + join_carry[47:JOIN_LOW_W];
-  assign join_high_inc = join_sum[47:JOIN_LOW_W] + join_carry[47:JOIN_LOW_W] + JOIN_HIGH_W'(1);
+  // Join the quarters by carry select
+  pnp_csel_add #(
+      .WIDTH(48),
+      .LOW_W(JOIN_LOW_W)
+  ) u_join_add (
+      .i_clk(i_clk),
+      .i_a  (join_sum),
+      .i_b  (join_carry),
+      .o_sum(join_product)
+  );
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      s2_product_r <= {join_low[JOIN_LOW_W] ? join_high_inc : join_high, join_low[JOIN_LOW_W-1:0]};
+      s2_product_r <= join_product;
       s2_exp_r <= s1_exp_r;
       s2_sign_r <= s1_sign_r;
       s2_kind_r <= s1_kind_r;

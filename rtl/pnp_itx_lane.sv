@@ -20,9 +20,7 @@ module pnp_itx_lane
   localparam int unsigned LZ_W = $clog2(MAG_W + 1);
   localparam int unsigned SIG_W = 24;
   localparam int unsigned COL_LOW_W = 23;
-  localparam int unsigned COL_HIGH_W = FIX_T_W - COL_LOW_W;
   localparam int unsigned ROW_LOW_W = 24;
-  localparam int unsigned ROW_HIGH_W = FIX_V_W - ROW_LOW_W;
   localparam int unsigned ADDENDS = 5;
   localparam logic [31:0] FP32_QNAN = 32'h7fc0_0000;
   localparam logic [31:0] FP32_PINF = 32'h7f80_0000;
@@ -153,9 +151,6 @@ module pnp_itx_lane
   terms_t [N2-1:0][N2-1:0] col2_terms;
   fix_t_t [SEL_ROWS-1:0][N4-1:0] pick_sum;
   fix_t_t [SEL_ROWS-1:0][N4-1:0] pick_carry;
-  logic [SEL_ROWS-1:0][N4-1:0][COL_LOW_W:0] low_sum;
-  (* keep = "true" *) logic [SEL_ROWS-1:0][N4-1:0][COL_HIGH_W-1:0] high_sum;
-  (* keep = "true" *) logic [SEL_ROWS-1:0][N4-1:0][COL_HIGH_W-1:0] high_sum_inc;
   fix_t_t [SEL_ROWS-1:0][N4-1:0] t_nxt;
   terms_t [SEL_ROWS-1:0][N4-1:0] tt_nxt;
   fix_t_t [SEL_ROWS-1:0][N4-1:0] t_r;
@@ -175,9 +170,6 @@ module pnp_itx_lane
   terms_t [SEL_ROWS-1:0][N2-1:0] row2_terms;
   fix_v_t [GROUPS-1:0] place_sum;
   fix_v_t [GROUPS-1:0] place_carry;
-  logic [GROUPS-1:0][ROW_LOW_W:0] v_low;
-  (* keep = "true" *) logic [GROUPS-1:0][ROW_HIGH_W-1:0] v_high;
-  (* keep = "true" *) logic [GROUPS-1:0][ROW_HIGH_W-1:0] v_high_inc;
   fix_v_t [GROUPS-1:0] v_nxt;
   terms_t [GROUPS-1:0] vt_nxt;
   fix_v_t [GROUPS-1:0] v_r;
@@ -275,22 +267,17 @@ module pnp_itx_lane
   end
 
   // Resolve each column by carry select
-  // Hold both upper halves under keep, or synthesis merges them into one adder on the low
-  // carry and can build it as a ripple chain across the full width.
-  always_comb begin
-    for (int s = 0; s < SEL_ROWS; s++) begin
-      for (int c = 0; c < N4; c++) begin
-        low_sum[s][c] = {1'b0, pick_sum[s][c][COL_LOW_W-1:0]} +
-            {1'b0, pick_carry[s][c][COL_LOW_W-1:0]};
-        high_sum[s][c] = pick_sum[s][c][FIX_T_W-1:COL_LOW_W] +
-            pick_carry[s][c][FIX_T_W-1:COL_LOW_W];
-        high_sum_inc[s][c] = pick_sum[s][c][FIX_T_W-1:COL_LOW_W] +
-            pick_carry[s][c][FIX_T_W-1:COL_LOW_W] + COL_HIGH_W'(1);
-        t_nxt[s][c] = {
-          low_sum[s][c][COL_LOW_W] ? high_sum_inc[s][c] : high_sum[s][c],
-          low_sum[s][c][COL_LOW_W-1:0]
-        };
-      end
+  for (genvar s = 0; s < SEL_ROWS; s++) begin : g_col_row
+    for (genvar c = 0; c < N4; c++) begin : g_col
+      pnp_csel_add #(
+          .WIDTH(FIX_T_W),
+          .LOW_W(COL_LOW_W)
+      ) u_col_add (
+          .i_clk(i_clk),
+          .i_a  (pick_sum[s][c]),
+          .i_b  (pick_carry[s][c]),
+          .o_sum(t_nxt[s][c])
+      );
     end
   end
 
@@ -349,15 +336,16 @@ module pnp_itx_lane
   end
 
   // Resolve each group by carry select
-  // Both upper halves stay under keep, as in the column stage.
-  always_comb begin
-    for (int p = 0; p < GROUPS; p++) begin
-      v_low[p] = {1'b0, place_sum[p][ROW_LOW_W-1:0]} + {1'b0, place_carry[p][ROW_LOW_W-1:0]};
-      v_high[p] = place_sum[p][FIX_V_W-1:ROW_LOW_W] + place_carry[p][FIX_V_W-1:ROW_LOW_W];
-      v_high_inc[p] = place_sum[p][FIX_V_W-1:ROW_LOW_W] + place_carry[p][FIX_V_W-1:ROW_LOW_W] +
-          ROW_HIGH_W'(1);
-      v_nxt[p] = {v_low[p][ROW_LOW_W] ? v_high_inc[p] : v_high[p], v_low[p][ROW_LOW_W-1:0]};
-    end
+  for (genvar p = 0; p < GROUPS; p++) begin : g_group
+    pnp_csel_add #(
+        .WIDTH(FIX_V_W),
+        .LOW_W(ROW_LOW_W)
+    ) u_row_add (
+        .i_clk(i_clk),
+        .i_a  (place_sum[p]),
+        .i_b  (place_carry[p]),
+        .o_sum(v_nxt[p])
+    );
   end
 
   always_ff @(posedge i_clk) begin

@@ -8,6 +8,7 @@ rtl/pnp_acc_pkg.sv
 rtl/pnp_vpu_pkg.sv
 rtl/pnp_ram_1p.sv
 rtl/pnp_ram_2p.sv
+rtl/pnp_csel_add.sv
 rtl/pnp_fp_norm.sv
 rtl/pnp_fp_add.sv
 rtl/pnp_fp_mul.sv

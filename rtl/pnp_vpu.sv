@@ -298,7 +298,7 @@ module pnp_vpu
       end
     end
     fp_res_en_r <= stage_job[FP_ADD_SPLIT_LAT+FP_MUL_LAT].post.res_en;
-    keep_r <= stage_job[13].out_mask;
+    keep_r <= stage_job[15].out_mask;
     pack_fp16_r <= stage_job[LAT-1].fp16;
     pack_pool_r <= stage_job[LAT-1].post.pool;
     pack_pitch_r <= stage_job[LAT-1].out_region.row_pitch;
@@ -319,17 +319,17 @@ module pnp_vpu
     for (int p = 0; p < DRAIN_PX; p++) begin
       zp_res_r[p] <= ctx_job[launch_ctx].post.zp_res;
       res_mult_r[p] <= stage_job[0].post.res_mult;
-      res_shift_r[p][0] <= stage_job[2].post.res_shift;
+      res_shift_r[p][0] <= stage_job[3].post.res_shift;
       res_shift_r[p][1] <= res_shift_r[p][0];
-      shift_r[p][0] <= ctx_shift[pctx[5]];
+      shift_r[p][0] <= ctx_shift[pctx[6]];
       shift_r[p][1] <= shift_r[p][0];
-      res_en_r[p] <= stage_job[6].post.res_en;
-      leaky_mult_r[p] <= stage_job[9].post.leaky_mult;
-      leaky_shift_r[p][0] <= stage_job[11].post.leaky_shift;
+      res_en_r[p] <= stage_job[7].post.res_en;
+      leaky_mult_r[p] <= stage_job[10].post.leaky_mult;
+      leaky_shift_r[p][0] <= stage_job[13].post.leaky_shift;
       leaky_shift_r[p][1] <= leaky_shift_r[p][0];
-      act_r[p] <= stage_job[12].post.act;
-      relu6_max_r[p] <= stage_job[12].post.relu6_max;
-      zp_out_r[p] <= stage_job[13].post.zp_out;
+      act_r[p] <= stage_job[14].post.act;
+      relu6_max_r[p] <= stage_job[14].post.relu6_max;
+      zp_out_r[p] <= stage_job[15].post.zp_out;
     end
   end
 
@@ -346,8 +346,8 @@ module pnp_vpu
           .i_mult(lane_mult_r[p][l]),
           .i_res_shift_first(res_shift_r[p][0]),
           .i_res_shift_last(res_shift_r[p][1]),
-          .i_shift_first(shift_r[p][0][l]),
-          .i_shift_last(shift_r[p][1][l]),
+          .i_shift_amount(shift_r[p][0][l].amount),
+          .i_shift_round(shift_r[p][1][l].round),
           .i_res_en(res_en_r[p]),
           .i_leaky_mult(leaky_mult_r[p]),
           .i_leaky_shift_first(leaky_shift_r[p][0]),

@@ -71,6 +71,14 @@ module pnp_vpu_ctx
   logic wsum_taken_r;
   logic setup_done;
 
+  // Split a record's shift s into s - 1 and a rounding step, none for s = 0
+  function automatic req_shift_t lane_shift(input logic [5:0] s);
+    req_shift_t result;
+    result.round  = s != '0;
+    result.amount = (s == '0) ? 6'd0 : s - 6'd1;
+    return result;
+  endfunction
+
   // Record the job fields and region bases of the claimed context
   always_ff @(posedge i_clk) begin
     if (i_claim) begin
@@ -177,7 +185,7 @@ module pnp_vpu_ctx
       for (int h = 0; h < 2; h++) begin
         bias_r[setup_ctx_r][2*par_got_r[1:0]+h] <= i_pbr_rdata[128*h+:32];
         mult_r[setup_ctx_r][2*par_got_r[1:0]+h] <= i_pbr_rdata[128*h+32+:32];
-        shift_r[setup_ctx_r][2*par_got_r[1:0]+h] <= i_pbr_rdata[128*h+64+:6];
+        shift_r[setup_ctx_r][2*par_got_r[1:0]+h] <= lane_shift(i_pbr_rdata[128*h+64+:6]);
         setup_bias_r[2*par_got_r[1:0]+h] <= i_pbr_rdata[128*h+:32];
       end
     end

@@ -11,7 +11,14 @@ package pnp_vpu_pkg;
 
   // Per-lane parameters of one context
   typedef logic [LANES-1:0][31:0] lane_words_t;
-  typedef logic [LANES-1:0][5:0] lane_shifts_t;
+  // Requantization shift as the lane takes it: the first step's amount, and
+  // whether the last step rounds
+  typedef struct packed {
+    logic round;
+    logic [5:0] amount;
+  } req_shift_t;
+
+  typedef req_shift_t [LANES-1:0] lane_shifts_t;
   typedef logic [LANES-1:0][CORR_W-1:0] lane_corrs_t;
 
   // Beat as it leaves the beat queue

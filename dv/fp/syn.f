@@ -1,4 +1,5 @@
 rtl/pnp_fp_pkg.sv
+rtl/pnp_csel_add.sv
 rtl/pnp_fp_norm.sv
 rtl/pnp_fp_add.sv
 rtl/pnp_fp_mul.sv

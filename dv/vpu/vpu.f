@@ -1,6 +1,7 @@
 rtl/pnp_pkg.sv
 rtl/pnp_fp_pkg.sv
 rtl/pnp_vpu_pkg.sv
+rtl/pnp_csel_add.sv
 rtl/pnp_fp_norm.sv
 rtl/pnp_fp_add.sv
 rtl/pnp_fp_mul.sv
