@@ -301,7 +301,9 @@ Post-processing
 The post-processing takes drain beats in job order. Each of its two job
 contexts holds the parameter records of one drain job's output block and its
 zero-point term (the bias minus ZP_IN times the weight sum), which it sets up
-while the job before still drains. A beat waits in the beat queue until its
+while the job before still drains. For a sparse job the context holds four
+times that term and adds two to every requantization shift, so the lanes run
+sparse, dense and FP16 beats back to back without telling them apart. A beat waits in the beat queue until its
 context is ready and its residual words have been read from the RES region.
 The residual scale and the leaky slope are the same for every beat of a
 layer. Each FP16 lane therefore unpacks them, with the scale, into registers

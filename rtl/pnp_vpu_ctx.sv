@@ -56,7 +56,8 @@ module pnp_vpu_ctx
   logic setup_ctx_r;
   logic [$clog2(PAR_WORDS)-1:0] par_rd_r;
   logic [$clog2(PAR_WORDS):0] par_got_r;
-  lane_words_t setup_bias_r;
+  logic signed [CORR_W-1:0] setup_bias_r[LANES];
+  logic setup_sparse_r;
   logic signed [20:0] zp_low_r[LANES];
   logic signed [20:0] zp_high_r[LANES];
   logic signed [CORR_W-1:0] zp_term_r[LANES];
@@ -71,11 +72,19 @@ module pnp_vpu_ctx
   logic wsum_taken_r;
   logic setup_done;
 
-  // Split a record's shift s into s - 1 and a rounding step, none for s = 0
-  function automatic req_shift_t lane_shift(input logic [5:0] s);
+  // Split a record's shift s into s - 1 and a rounding step, none for s = 0.
+  // A sparse job shifts by s + 2. Its first step of 64 for s = 63 is cut to 63,
+  // which gives the same result because the 64-bit product reaches the lane
+  // sign-extended to 65 bits.
+  function automatic req_shift_t lane_shift(input logic [5:0] s, input logic sparse);
     req_shift_t result;
-    result.round  = s != '0;
-    result.amount = (s == '0) ? 6'd0 : s - 6'd1;
+    if (sparse) begin
+      result.round  = 1'b1;
+      result.amount = (s == 6'd63) ? 6'd63 : s + 6'd1;
+    end else begin
+      result.round  = s != '0;
+      result.amount = (s == '0) ? 6'd0 : s - 6'd1;
+    end
     return result;
   endfunction
 
@@ -127,6 +136,7 @@ module pnp_vpu_ctx
     if (!i_rst_n) begin
       setup_r <= SETUP_IDLE;
       setup_ctx_r <= 1'b0;
+      setup_sparse_r <= 1'b0;
       par_rd_r <= '0;
       par_got_r <= '0;
       wsum_taken_r <= 1'b0;
@@ -135,6 +145,7 @@ module pnp_vpu_ctx
     end else if (i_clear) begin
       setup_r <= SETUP_IDLE;
       setup_ctx_r <= 1'b0;
+      setup_sparse_r <= 1'b0;
       par_rd_r <= '0;
       par_got_r <= '0;
       wsum_taken_r <= 1'b0;
@@ -154,6 +165,7 @@ module pnp_vpu_ctx
           if (i_claim) begin
             setup_r <= SETUP_READ;
             setup_ctx_r <= i_claim_ctx;
+            setup_sparse_r <= i_claim_job.sparse & ~i_claim_job.fp16;
             par_rd_r <= '0;
             par_got_r <= '0;
             wsum_taken_r <= 1'b0;
@@ -179,14 +191,19 @@ module pnp_vpu_ctx
   assign o_pbr_valid = setup_r == SETUP_READ;
   assign o_pbr_addr  = {job_r[setup_ctx_r].par_half, job_r[setup_ctx_r].par_word + 7'(par_rd_r)};
 
-  // Bias, multiplier and shift of records 2w and 2w + 1, then bias - ZP_IN * wsum
+  // Bias, multiplier and shift of records 2w and 2w + 1, then bias - ZP_IN * wsum.
+  // A sparse job takes four times both terms.
   always_ff @(posedge i_clk) begin
     if (i_pbr_rvalid) begin
       for (int h = 0; h < 2; h++) begin
         bias_r[setup_ctx_r][2*par_got_r[1:0]+h] <= i_pbr_rdata[128*h+:32];
         mult_r[setup_ctx_r][2*par_got_r[1:0]+h] <= i_pbr_rdata[128*h+32+:32];
-        shift_r[setup_ctx_r][2*par_got_r[1:0]+h] <= lane_shift(i_pbr_rdata[128*h+64+:6]);
-        setup_bias_r[2*par_got_r[1:0]+h] <= i_pbr_rdata[128*h+:32];
+        shift_r[setup_ctx_r][2*par_got_r[1:0]+h] <= lane_shift(
+            i_pbr_rdata[128*h+64+:6], setup_sparse_r
+        );
+        setup_bias_r[2*par_got_r[1:0]+h] <= CORR_W'($signed(
+            i_pbr_rdata[128*h+:32]
+        )) <<< (setup_sparse_r ? 2 : 0);
       end
     end
     // Register the operands first, because the context and buffer selects
@@ -198,15 +215,16 @@ module pnp_vpu_ctx
     // Form each product from two halves of the weight sum over two cycles,
     // which the parameter reads hide
     for (int o = 0; o < LANES; o++) begin
-      zp_low_r[o]  <= 21'(zp_op_r) * $signed({1'b0, wsum_op_r[o][12:0]});
+      zp_low_r[o] <= 21'(zp_op_r) * $signed({1'b0, wsum_op_r[o][12:0]});
       zp_high_r[o] <= 21'(zp_op_r) * 21'($signed(wsum_op_r[o][WSUM_W-1:13]));
-      zp_term_r[o] <= (CORR_W'(zp_high_r[o]) <<< 13) + CORR_W'(zp_low_r[o]);
+      zp_term_r[o] <= (CORR_W'(zp_high_r[o]) <<< (setup_sparse_r ? 15 : 13)) +
+          (CORR_W'(zp_low_r[o]) <<< (setup_sparse_r ? 2 : 0));
     end
     // Subtract from the bias copy of this setup, so that no context select
     // comes ahead of the subtraction
     if (setup_done) begin
       for (int o = 0; o < LANES; o++) begin
-        corr_r[setup_ctx_r][o] <= CORR_W'($signed(setup_bias_r[o])) - zp_term_r[o];
+        corr_r[setup_ctx_r][o] <= setup_bias_r[o] - zp_term_r[o];
       end
     end
   end

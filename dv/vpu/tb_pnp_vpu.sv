@@ -65,6 +65,13 @@ module tb_pnp_vpu;
   int fp16_pool[3] = '{default: 0};
   int fp16_res = 0;
   int s2_pct;
+  int sparse_pct;
+  int sparse_jobs = 0;
+  int sparse_kind[14] = '{default: 0};
+  int sparse_act[4] = '{default: 0};
+  int sparse_pool[3] = '{default: 0};
+  int sparse_after[2] = '{default: 0};
+  int last_kind = -1;
   int s2_kind[9] = '{default: 0};
   int s2_held_tiles = 0;
   int s2_padded_words = 0;
@@ -245,9 +252,16 @@ module tb_pnp_vpu;
     logic  stored;
     logic  seen;
     logic  edge_seen;
-    t = wide_t'(acc) - wide_t'(j.post.zp_in) * wide_t'(ws) + wide_t'(bias);
-    t = clamp(t, 32);
-    product = round_shift(t * wide_t'(mult), shift);
+    if (j.sparse) begin
+      // Sparse layers: four times the correction term and two more places of shift
+      t = wide_t'(acc) - 4 * wide_t'(j.post.zp_in) * wide_t'(ws) + 4 * wide_t'(bias);
+      t = clamp(t, 32);
+      product = round_shift(t * wide_t'(mult), shift + 2);
+    end else begin
+      t = wide_t'(acc) - wide_t'(j.post.zp_in) * wide_t'(ws) + wide_t'(bias);
+      t = clamp(t, 32);
+      product = round_shift(t * wide_t'(mult), shift);
+    end
     y = clamp(product, 32);
     q = clamp(model_tail(j.post, y, res), 8);
 
@@ -308,7 +322,8 @@ module tb_pnp_vpu;
   // Accumulator that puts t near the int32 edges, so that t * mult >>> shift leaves the int32 range.
   // A nonzero direction forces a clamp on that side.
   function automatic acc_t sat3_acc(logic signed [7:0] zp_in, wsum_t ws, logic signed [31:0] bias,
-                                    logic signed [31:0] mult, int shift, int direction);
+                                    logic signed [31:0] mult, int shift, int direction,
+                                    logic sparse);
     wide_t t;
     wide_t sign;
     sign = ($urandom_range(1) != 0) ? wide_t'(1) : wide_t'(-1);
@@ -321,7 +336,21 @@ module tb_pnp_vpu;
       8: t = sign * wide_t'($urandom_range(0, 1 << shift));
       default: t = sign * (wide_t'(1) <<< 33);
     endcase
+    if (sparse) return acc_t'(t - 4 * wide_t'(bias) + 4 * wide_t'(zp_in) * wide_t'(ws));
     return acc_t'(t - wide_t'(bias) + wide_t'(zp_in) * wide_t'(ws));
+  endfunction
+
+  // Weight sum of a sparse set's position (1, 1), at most 2^23 in magnitude
+  function automatic wsum_t pick_wsum_sparse(int extreme);
+    case ($urandom_range(
+        extreme ? 4 : 0
+    ))
+      1: return wsum_t'(1 << 23);
+      2: return -wsum_t'(1 << 23);
+      3: return wsum_t'(0);
+      4: return wsum_t'($urandom_range(0, 1 << 24)) - wsum_t'(1 << 23);
+      default: return wsum_t'($signed(32'($urandom)) >>> 14);
+    endcase
   endfunction
 
   function automatic job_t random_bits();
@@ -476,6 +505,7 @@ module tb_pnp_vpu;
     j = random_bits();
     j.buffer = 1'(n % 2);
     j.fp16 = 1'b1;
+    j.sparse = 1'b0;
     case ($urandom_range(
         5
     ))
@@ -722,6 +752,8 @@ module tb_pnp_vpu;
     if (stride2 && j.post.res_en) s2_kind[8]++;
     else if (stride2) s2_kind[7]++;
     job_fp16[n] = 1'b1;
+    if (last_kind == 2) sparse_after[1]++;
+    last_kind = 1;
     done_q.push_back(j);
   endtask
 
@@ -737,6 +769,7 @@ module tb_pnp_vpu;
     logic pooled;
     logic extreme;
     logic sat3;
+    logic sparse;
     logic edge_job;
     int direction;
     int cols;
@@ -761,6 +794,11 @@ module tb_pnp_vpu;
     quad = $urandom_range(2) == 0;
     stride2 = s2_pct > 0 && $urandom_range(99) < s2_pct;
     if (stride2) quad = 1'b0;
+
+    // Sparse jobs come only from stride-1 F(2x2) layers
+    sparse = sparse_pct > 0 && !stride2 && $urandom_range(99) < sparse_pct;
+    if (sparse) quad = 1'b1;
+    j.sparse = sparse;
     case ($urandom_range(
         4
     ))
@@ -847,6 +885,11 @@ module tb_pnp_vpu;
       bias[o]  = pick32(extreme, 20);
       mult[o]  = extreme ? pick32(1, 31) : 32'($urandom_range(32'h2000_0000, 32'h7fff_ffff));
       shift[o] = pick_shift(extreme, 38, 50);
+      if (sparse) begin
+        ws[o] = pick_wsum_sparse(extreme);
+        if (extreme && $urandom_range(3) == 0) shift[o] = 1;
+        if (extreme && $urandom_range(3) == 0) shift[o] = 62;
+      end
       if (sat3) begin
         ws[o] = wsum_t'($signed(ws[o]) >>> 14);
         case ($urandom_range(
@@ -866,6 +909,32 @@ module tb_pnp_vpu;
       };
     end
     wsum_q.push_back({j.buffer, ws[7], ws[6], ws[5], ws[4], ws[3], ws[2], ws[1], ws[0]});
+
+    // Count the sparse parameter edges and the jobs a sparse job follows
+    if (sparse) begin
+      sparse_jobs++;
+      for (int o = 0; o < LANES; o++) begin
+        sparse_kind[0] += int'(shift[o] == 0);
+        sparse_kind[1] += int'(shift[o] == 1);
+        sparse_kind[2] += int'(shift[o] == 63);
+        sparse_kind[3] += int'(mult[o] == 32'sh7fff_ffff);
+        sparse_kind[4] += int'(mult[o] == -32'sh8000_0000);
+        sparse_kind[5] += int'(bias[o] == 32'sh7fff_ffff);
+        sparse_kind[6] += int'(bias[o] == -32'sh8000_0000);
+        sparse_kind[7] += int'(ws[o] == wsum_t'(1 << 23));
+        sparse_kind[8] += int'(ws[o] == -wsum_t'(1 << 23));
+      end
+      sparse_kind[9] += int'(j.post.res_en);
+      sparse_kind[10] += int'(!j.post.res_en);
+      sparse_kind[11] += int'(sat3);
+      sparse_kind[12] += int'(extreme);
+      sparse_kind[13] += int'(shift[0] == 62);
+      sparse_act[int'(j.post.act)]++;
+      sparse_pool[(j.post.pool==POOL_NONE)?0 : (j.post.pool==POOL_MAX)?1 : 2]++;
+      if (last_kind == 0) sparse_after[0]++;
+      if (last_kind == 1) sparse_after[1]++;
+    end
+    last_kind = sparse ? 2 : 0;
 
     // Beats and the reference output pixels
     out_plane_base = int'(j.out_region.base) + int'(j.out_plane) * int'(j.out_region.plane_pitch);
@@ -902,7 +971,16 @@ module tb_pnp_vpu;
               if (step == -1) direction = 1;
               if (step == 1) direction = -1;
             end
-            if (sat3) a = sat3_acc(j.post.zp_in, ws[l], bias[l], mult[l], shift[l], direction);
+            if (sat3)
+              a = sat3_acc(
+                  j.post.zp_in,
+                  ws[l],
+                  bias[l],
+                  mult[l],
+                  sparse ? shift[l] + 2 : shift[l],
+                  direction,
+                  sparse
+              );
             beat.data[p][l] = a;
             q[px*4096+py][l] =
                 model_q(j, a, ws[l], bias[l], mult[l], shift[l], rw[64*(px%2)+8*l+:8], l);
@@ -1229,6 +1307,7 @@ module tb_pnp_vpu;
     if (!$value$plusargs("clear_every=%d", clear_every)) clear_every = 0;
     if (!$value$plusargs("fp16=%d", fp16_pct)) fp16_pct = 0;
     if (!$value$plusargs("s2=%d", s2_pct)) s2_pct = 0;
+    if (!$value$plusargs("sparse=%d", sparse_pct)) sparse_pct = 0;
     if (!$value$plusargs("vector_dir=%s", vector_dir)) vector_dir = "/tmp";
     if (!$value$plusargs("min_switches=%d", min_switches)) min_switches = 0;
     if (!$value$plusargs("min_adjacent=%d", min_adjacent)) min_adjacent = 0;
@@ -1305,6 +1384,29 @@ module tb_pnp_vpu;
       end
       if (s2_held_tiles == 0 || s2_padded_words == 0)
         fail("no stride-2 tile at an odd column or no padded word");
+    end
+    $display(
+        "sparse jobs: %0d; lanes at shifts 0, 1, 63: %0d %0d %0d; multipliers max, min: %0d %0d; biases max, min: %0d %0d; weight sums 2^23, -2^23: %0d %0d",
+        sparse_jobs, sparse_kind[0], sparse_kind[1], sparse_kind[2], sparse_kind[3],
+        sparse_kind[4], sparse_kind[5], sparse_kind[6], sparse_kind[7], sparse_kind[8]);
+    $display(
+        "  with and without residual %0d %0d, step-3 clamp jobs %0d; activations %0d %0d %0d %0d; pooling none, max, average %0d %0d %0d; after or before a dense INT8 job %0d, an FP16 job %0d",
+        sparse_kind[9], sparse_kind[10], sparse_kind[11], sparse_act[0], sparse_act[1],
+        sparse_act[2], sparse_act[3], sparse_pool[0], sparse_pool[1], sparse_pool[2],
+        sparse_after[0], sparse_after[1]);
+    if (sparse_pct > 0 && sparse_jobs == 0) fail("the run made no sparse job");
+    if ($test$plusargs("sparse_kinds")) begin
+      for (int k = 0; k < 11; k++) begin
+        if (sparse_kind[k] == 0) fail($sformatf("no sparse job of kind %0d", k));
+      end
+      foreach (sparse_act[k]) begin
+        if (sparse_act[k] == 0) fail($sformatf("no sparse job with activation %0d", k));
+      end
+      foreach (sparse_pool[k]) begin
+        if (sparse_pool[k] == 0) fail($sformatf("no sparse job with pooling %0d", k));
+      end
+      if (sparse_after[0] == 0) fail("no sparse job next to a dense INT8 job");
+      if (fp16_pct > 0 && sparse_after[1] == 0) fail("no sparse job next to an FP16 job");
     end
     s2_rate_ok = s2_span_beats > 0 && s2_span_beats == s2_span_cycles;
     if ($test$plusargs("s2_full_rate") && !s2_rate_ok)
