@@ -25,6 +25,8 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Sparse correction term
+     - the post-processing holds four times the correction term of a sparse job in 35 signed bits, which the specification's bound of 2^23 on the weight sum of position (1, 1) keeps below 2^34. A weight sum beyond that bound, which no legal set gives, would wrap the term instead of saturating step 3. The testbench drives weight sums up to that bound only.
    * - CI time on two processors
      - the latest run of ``.ci/run`` used 10,625 s of processor time, about 5,300 s on 2 processors against the two-hour budget (the README, CI, gives each step). The run before it used 15,746 s, because its coverage list missed a new cover point and ``make coverage`` then ran every case (6,593 s against 1,175 s). A new case that reaches a point that the listed cases miss brings that fallback back, so choose the list again (``make coverage-select``) whenever cases or cover points are added. In ``make mutants`` the two waived rows run their whole lists, and M49 and M50 are killed only by cases late in the post-processing list (about 380 s each). Every top-level case compiles the design again in the simulator, about 1.5 s for each of some 400 cases.
    * - Stride-2 F(2x2) at other IN row pitches
@@ -81,7 +83,11 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Item
      - State
    * - Full-size synthesis (``make synth``)
-     - misses 400 MHz at the slow corner by 36 ps, 1.4% of the period, in the timing of the whole design. One run on 6 threads gave 2,647,694 cells and 847,433 um2. The worst path is a 16x16 partial product of the INT8 post-processing lanes' requantization (``u_vpu/g_pixel[0].g_lane[1].u_lane.t_r`` to ``pp_hl_r``), where each bit of the saturated value feeds two multipliers. No path of the layout estimate fails, and the post-processing's own estimate gives +19.5 ps against the full period with 13.8 ps unused. The whole-design timing counts longer wires and less repair, and after each change it failed a different wide adder or multiplier of the post-processing. Two attempts were made on the RTL with stride-2 F(2x2), which first missed by 147 ps at the lanes' residual add (``y_r`` to ``y_sum_r``). Splitting the INT8 lanes' adds and joining the FP32 multipliers' quarter products by carry select (see the next entries) gave -144, -45 and -47 ps in three rounds and -36 ps on the final RTL, whose post-processing logic equals that of the -47 ps run, so runs of the same logic differ by about 11 ps. Giving each partial product its own register copy of the saturated value moved the worst path to the copies of the multiplier setting (``lane_mult_r`` to ``pp_lh_r``) and gave -79 ps, so it was not kept. No clock was relaxed and no exception added. Per unit (cells, um2, slack against the full period and unused share in ps): cmd 6,488, 916, +37.8, 78.7; dma 82,612, 15,709, +17.8, 48.7; spad 76,005, 452,568, +17.2, 35.7; seq 47,052, 7,064, +68.0, 84.2; itx 218,729, 28,912, +75.4, 129.4; ktx 326,943, 43,480, +69.0, 66.2; mac 991,919, 133,064, +75.8, 129.7; acc 430,640, 98,262, +82.9, 103.3; vpu 467,299, 67,459, +19.5, 13.8; and +12.0 ps for the paths of the top. Synthesis aims at 94% of the period, and ``make synth`` reads each unit's unused share from the estimate and adds it to that unit's slacks.
+     - misses 400 MHz at the slow corner by 56 ps, 2.2% of the period, in the timing of the whole design. One run of ``make synth SYN_THREADS=4`` on the RTL with the INT8 post-processing products over two stages gave 2,680,337 cells and 853,013 um2. Its worst path is in the sequencer, from ``u_seq/u_tiler.band_ntr_r`` to ``u_seq/u_load_queue.mem_r``, where the payload of the next band's load task (its first tile row, an add, a compare and the tile-size product of its pixel rows) is formed in the cycle that writes the load queue. The post-processing is no longer the worst. Its products formerly set the worst path, a 16x16 partial product of the requantization formed in one stage (``t_r`` to ``pp_hl_r``, -36 ps on the RTL before). No clock was relaxed and no exception added. Only this one run was made, because its worst path lies in a unit that the change did not touch, so the second run that a fix of the post-processing would have justified was not made. The timing of the whole lists only its worst path, so the post-processing's own worst path in that timing is not known. Per unit (cells, um2, slack against the full period and unused share in ps): cmd 6,474, 916, +37.8, 78.7; dma 82,612, 15,709, +17.8, 48.7; spad 76,165, 452,584, +18.1, 35.7; seq 46,350, 7,075, +64.8, 88.0; itx 217,900, 28,950, +73.3, 129.3; ktx 327,181, 43,561, +54.7, 66.2; mac 992,186, 133,171, +84.0, 129.7; acc 432,332, 98,337, +57.4, 103.3; vpu 499,130, 72,708, +20.8, 13.8; and +11.7 ps for the paths of the top. Synthesis aims at 94% of the period, and ``make synth`` reads each unit's unused share from the estimate and adds it to that unit's slacks.
+   * - Full-size synthesis, run before
+     - on the RTL with stride-2 F(2x2) and the post-processing products in one stage, ``make synth`` missed by 36 ps at ``u_vpu/g_pixel[0].g_lane[1].u_lane.t_r`` to ``pp_hl_r`` (2,647,694 cells, 847,433 um2, vpu +19.5 ps with 13.8 ps unused). Two earlier rounds had split the lanes' adds by carry select and given the partial products register copies of their operand, and each moved the worst path to the next wide adder or multiplier of the post-processing (-144, -45, -47 and -79 ps). Runs of the same logic differed by about 11 ps.
+   * - Post-processing unit synthesis
+     - ``make synth-units SYN_UNITS=pnp_vpu SYN_THREADS=3`` with the requantization product over two stages gave +195.1 ps (150 ps unused), with its worst path at the leaky-slope product (``leaky_mult_r`` to ``leaky_hi_r``, 45 ps beyond the aim) and the residual product the worst before repair. With the leaky-slope and residual products also over two stages it gave +151.4 ps (150 ps unused, 496,991 cells), with the worst paths in the FP16 lanes, from an FP32 adder's output register into the next FP32 multiplier's first stage (1.4 ps beyond the aim). The FP32 multipliers were left as they are.
    * - Full-size synthesis on the release 1.0 RTL
      - met 400 MHz at the slow corner with 6 ps to spare in the timing of the whole design. Two runs in empty build folders gave the same netlist and reports byte for byte (2,599,694 cells, 842,215 um2), so their spread is 0 ps.
    * - Carry-select sums
