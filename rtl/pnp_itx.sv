@@ -17,6 +17,7 @@ module pnp_itx
     output logic o_v_valid,
     output step_t o_v_step,
     output vin_t o_v_data,
+    output vpair_t o_v_pair,
     output logic o_retire_valid,
     output logic o_retire_task_last,
     input logic i_clear,
@@ -31,6 +32,7 @@ module pnp_itx
   logic int_valid;
   step_t int_step;
   vin_t int_data;
+  vpair_t int_pair;
   logic fp_valid;
   step_t fp_step;
   vin_t fp_data;
@@ -70,7 +72,8 @@ module pnp_itx
       .i_clear(i_clear),
       .o_v_valid(int_valid),
       .o_v_step(int_step),
-      .o_v_data(int_data)
+      .o_v_data(int_data),
+      .o_v_pair(int_pair)
   );
 
   // FP16 transform
@@ -106,6 +109,7 @@ module pnp_itx
   assign o_v_valid = int_valid | fp_valid;
   assign o_v_step = out_fp ? fp_step : int_step;
   assign o_v_data = out_fp ? fp_data : int_data;
+  assign o_v_pair = out_fp ? '0 : int_pair;
 
   // Retire steps a cycle early
   assign o_retire_valid = (win_valid & ~win_step.fp16) | fp_retire_valid;
@@ -187,6 +191,14 @@ module pnp_itx
   endproperty
   a_retire_then_output :
   assert property (p_retire_then_output);
+
+  // Check the pair is zero outside sparse steps
+  property p_pair_zero;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    o_v_valid && !o_v_step.sparse |-> o_v_pair == '0;
+  endproperty
+  a_pair_zero :
+  assert property (p_pair_zero);
 
   // Check the FP16 latency
   property p_fp16_latency;

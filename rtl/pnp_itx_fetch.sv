@@ -52,9 +52,12 @@ module pnp_itx_fetch
   logic row_valid_r;
   step_t row_step_r;
   spad_addr_t row_base_r;
+  spad_addr_t row_pair_base_r;
   logic row_advance;
   logic head_phase;
+  spad_addr_t head_rows;
   spad_addr_t head_base;
+  spad_addr_t head_pair_base;
   logic [15:0] head_span;
   logic [15:0] row_span_r;
 
@@ -63,6 +66,8 @@ module pnp_itx_fetch
   logic row_wino4;
   logic row_phase;
   logic row_wide;
+  logic row_sparse;
+  logic row_pair_on;
   col_t row_col;
   col_t row_word;
   port_mask_t row_forced;
@@ -78,8 +83,10 @@ module pnp_itx_fetch
   mode_e key_mode_r;
   logic key_fp16_r;
   logic key_stride2_r;
+  logic key_sparse_r;
   logic [1:0] key_round_r;
   spad_addr_t key_plane_r;
+  spad_addr_t key_pair_r;
   logic [15:0] key_pitch_r;
   logic [10:0] key_iy_r;
   col_t key_col_r;
@@ -186,9 +193,12 @@ module pnp_itx_fetch
 
   // Find the first row and row step
   // Stride-2 F(2x2) starts at row iy + p and steps two rows.
+  // A sparse step starts the second plane of its pair at the same row.
   assign head_phase = (head.mode == MODE_WINO2) & head.stride2;
-  assign head_base = head.plane_base + spad_addr_t'(head.iy * head.row_pitch) +
+  assign head_rows = spad_addr_t'(head.iy * head.row_pitch);
+  assign head_base = head.plane_base + head_rows +
       ((head_phase & head.round[1]) ? spad_addr_t'(head.row_pitch) : '0);
+  assign head_pair_base = head.pair_base + head_rows;
   assign head_span = head_phase ? head.row_pitch << 1 : head.row_pitch;
 
   always_ff @(posedge i_clk) begin
@@ -207,14 +217,18 @@ module pnp_itx_fetch
     if (fifo_pop) begin
       row_step_r <= head;
       row_base_r <= head_base;
+      row_pair_base_r <= head_pair_base;
       row_span_r <= head_span;
     end
   end
 
   // Size the window
   // Phase tiles count columns in pixel pairs, so a 3-column step shifts three slots in
-  // both formats and FP16 slot b reads word ix + q + 2b.
+  // both formats and FP16 slot b reads word ix + q + 2b. A sparse row takes two words
+  // of its first plane in slots 0 and 1 and two of the second in slots 2 and 3.
   assign row_wino2 = (row_step_r.mode == MODE_WINO2);
+  assign row_sparse = row_wino2 & row_step_r.sparse;
+  assign row_pair_on = row_sparse & (row_step_r.pair_mask != '0);
   assign row_wino4 = (row_step_r.mode == MODE_WINO4);
   assign row_phase = row_wino2 & row_step_r.stride2;
   assign row_wide = row_step_r.fp16 & row_step_r.stride2 & ~row_wino2 & ~row_wino4;
@@ -236,6 +250,9 @@ module pnp_itx_fetch
     if (row_wino4) begin
       row_words = 5'd6;
       row_group = 5'd8;
+    end else if (row_sparse) begin
+      row_words = 5'd2;
+      row_group = 5'd2;
     end else if (row_wino2) begin
       row_words = (row_step_r.fp16 || row_phase) ? 5'd4 : 5'd2 + 5'(row_step_r.ix[0]);
       row_group = 5'd4;
@@ -259,6 +276,8 @@ module pnp_itx_fetch
       for (int b = 0; b < WIN_BEATS; b++) begin
         if (row_wino4) begin
           row_need[b][j] = ~row_step_r.idle & (5'(j % 8) < row_words);
+        end else if (row_sparse) begin
+          row_need[b][j] = ~row_step_r.idle & (b == 0) & ((j % 4 < 2) | row_pair_on);
         end else if (row_wino2) begin
           row_need[b][j] = ~row_step_r.idle & (b == 0) & (5'(j % 4) < row_words) & ~row_forced[j];
         end else begin
@@ -268,6 +287,9 @@ module pnp_itx_fetch
       if (row_wino4) begin
         row_addr[j] = row_base_r + row_offset[2*(j/8)] + spad_addr_t'(row_col) +
             spad_addr_t'(j % 8);
+      end else if (row_sparse) begin
+        row_addr[j] = ((j % 4 < 2) ? row_base_r : row_pair_base_r) + row_offset[j/4] +
+            spad_addr_t'(row_col) + spad_addr_t'(j % 2);
       end else if (row_wino2) begin
         row_addr[j] = row_base_r + row_offset[j/4] + spad_addr_t'(row_word) +
             ((row_step_r.fp16 & row_phase) ? spad_addr_t'(2 * (j % 4)) : spad_addr_t'(j % 4));
@@ -284,6 +306,7 @@ module pnp_itx_fetch
   assign row_continues = key_valid_r & ~row_step_r.idle & ~row_wide &
       (row_step_r.mode == key_mode_r) & (row_step_r.fp16 == key_fp16_r) &
       (row_step_r.stride2 == key_stride2_r) & (row_step_r.plane_base == key_plane_r) &
+      (row_step_r.sparse == key_sparse_r) & (~row_sparse | (row_step_r.pair_base == key_pair_r)) &
       (row_step_r.row_pitch == key_pitch_r) & (row_step_r.iy == key_iy_r) &
       (~row_phase | (row_step_r.round == key_round_r)) & (row_col >= key_col_r) &
       (row_col_shift < col_t'(PORTS));
@@ -295,6 +318,8 @@ module pnp_itx_fetch
         logic [4:0] place;
         if (row_wino4) begin
           place = 5'(j % 8);
+        end else if (row_sparse) begin
+          place = 5'(j % 2);
         end else if (row_wino2) begin
           place = 5'(j % 4);
         end else begin
@@ -327,8 +352,10 @@ module pnp_itx_fetch
       key_mode_r <= row_step_r.mode;
       key_fp16_r <= row_step_r.fp16;
       key_stride2_r <= row_step_r.stride2;
+      key_sparse_r <= row_step_r.sparse;
       key_round_r <= row_step_r.round;
       key_plane_r <= row_step_r.plane_base;
+      key_pair_r <= row_step_r.pair_base;
       key_pitch_r <= row_step_r.row_pitch;
       key_iy_r <= row_step_r.iy;
       key_col_r <= row_col;
@@ -585,6 +612,23 @@ module pnp_itx_fetch
   a_supported_step :
   assert property (p_supported_step);
 
+  // Check sparse steps: INT8 F(2x2) stride 1 at an even column
+  property p_sparse_step;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    fifo_push && !i_step.idle && i_step.sparse |-> i_step.mode == MODE_WINO2 && !i_step.fp16 &&
+        !i_step.stride2 && !i_step.ix[0];
+  endproperty
+  a_sparse_step :
+  assert property (p_sparse_step);
+
+  // Check that dense steps carry no pair
+  property p_dense_no_pair;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    fifo_push && !i_step.sparse |-> i_step.pair_mask == '0 && i_step.pair_base == '0;
+  endproperty
+  a_dense_no_pair :
+  assert property (p_dense_no_pair);
+
   // Check even phase-tile columns
   property p_phase_origin;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -645,8 +689,13 @@ module pnp_itx_fetch
     assert property (p_read_only_after_grant);
 
     // Check reads stay in plane
+    // Slots 2 and 3 of each row read the second plane of a sparse step, and only when
+    // its lanes are on.
+    localparam bit PAIR_SLOT = (j % 4 >= 2);
+
     property p_inside_rows;
-      @(posedge i_clk) disable iff (!i_rst_n) o_sp_valid[j] |-> !outside_rows(
+      @(posedge i_clk) disable iff (!i_rst_n)
+      o_sp_valid[j] && !(req_step_r.sparse && PAIR_SLOT) |-> !outside_rows(
           req_step_r.plane_base,
           req_step_r.row_pitch,
           req_step_r.iy,
@@ -658,6 +707,16 @@ module pnp_itx_fetch
     endproperty
     a_inside_rows :
     assert property (p_inside_rows);
+
+    property p_inside_pair_rows;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      o_sp_valid[j] && req_step_r.sparse && PAIR_SLOT |-> req_step_r.pair_mask != '0 &&
+          !outside_rows(
+          req_step_r.pair_base, req_step_r.row_pitch, req_step_r.iy, 3'd4, o_sp_addr[j]
+      );
+    endproperty
+    a_inside_pair_rows :
+    assert property (p_inside_pair_rows);
 
     // Check forced zeros stay unread
     property p_forced_unread;

@@ -11,7 +11,8 @@ module pnp_itx_window
     input logic i_clear,
     output logic o_v_valid,
     output step_t o_v_step,
-    output vin_t o_v_data
+    output vin_t o_v_data,
+    output vpair_t o_v_pair
 );
 
   localparam int unsigned PIXEL_W = 8;
@@ -32,6 +33,14 @@ module pnp_itx_window
   logic v_valid_r;
   step_t v_step_r;
   elem_t [GROUPS-1:0][LANES-1:0] v_data_r;
+
+  // Second block of a sparse pair
+  logic sparse;
+  logic [LANES-1:0] pair_mask;
+  pixel_t [GROUPS-1:0][LANES-1:0] pair_pixels;
+  elem_t [GROUPS-1:0][LANES-1:0] pair_rows_done;
+  elem_t [GROUPS-1:0][LANES-1:0] pair_transformed;
+  vpair_t v_pair_r;
 
   assign wino   = (i_step.mode == MODE_WINO2);
   assign phase  = wino & i_step.stride2;
@@ -97,6 +106,47 @@ module pnp_itx_window
     end
   end
 
+  // Pick the pair's pixels
+  // A sparse step has an even column, so pixel c of row r lies in slot 4*r + 2 + c/2.
+  assign sparse = wino & ~phase & ~i_step.fp16 & i_step.sparse;
+  assign pair_mask = sparse ? i_step.pair_mask : '0;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int i = 0; i < LANES; i++) begin
+        pair_pixels[g][i] = pair_mask[i] ?
+            i_window[(g/WINO_SIZE)*WINO_SIZE+2+(g%WINO_SIZE)/2][(g%2)*HALF_W+i*PIXEL_W+:PIXEL_W] :
+            '0;
+      end
+    end
+  end
+
+  // Transform the pair's tile
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      for (int c = 0; c < WINO_SIZE; c++) begin
+        pair_rows_done[0*WINO_SIZE+c][i] = elem_t'(pair_pixels[0*WINO_SIZE+c][i]) -
+            elem_t'(pair_pixels[2*WINO_SIZE+c][i]);
+        pair_rows_done[1*WINO_SIZE+c][i] = elem_t'(pair_pixels[1*WINO_SIZE+c][i]) +
+            elem_t'(pair_pixels[2*WINO_SIZE+c][i]);
+        pair_rows_done[2*WINO_SIZE+c][i] = elem_t'(pair_pixels[2*WINO_SIZE+c][i]) -
+            elem_t'(pair_pixels[1*WINO_SIZE+c][i]);
+        pair_rows_done[3*WINO_SIZE+c][i] = elem_t'(pair_pixels[1*WINO_SIZE+c][i]) -
+            elem_t'(pair_pixels[3*WINO_SIZE+c][i]);
+      end
+      for (int r = 0; r < WINO_SIZE; r++) begin
+        pair_transformed[r*WINO_SIZE+0][i] = pair_rows_done[r*WINO_SIZE+0][i] -
+            pair_rows_done[r*WINO_SIZE+2][i];
+        pair_transformed[r*WINO_SIZE+1][i] = pair_rows_done[r*WINO_SIZE+1][i] +
+            pair_rows_done[r*WINO_SIZE+2][i];
+        pair_transformed[r*WINO_SIZE+2][i] = pair_rows_done[r*WINO_SIZE+2][i] -
+            pair_rows_done[r*WINO_SIZE+1][i];
+        pair_transformed[r*WINO_SIZE+3][i] = pair_rows_done[r*WINO_SIZE+1][i] -
+            pair_rows_done[r*WINO_SIZE+3][i];
+      end
+    end
+  end
+
   // Sign-extend direct-mode pixels
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
@@ -126,6 +176,13 @@ module pnp_itx_window
     end
   end
 
+  // Clear the pair outside sparse steps
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      v_pair_r <= (sparse && !i_step.idle) ? pair_transformed : '0;
+    end
+  end
+
   // Sign-extend to array operands
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
@@ -137,6 +194,7 @@ module pnp_itx_window
 
   assign o_v_valid = v_valid_r;
   assign o_v_step  = v_step_r;
+  assign o_v_pair  = v_pair_r;
 
 `ifndef SYNTHESIS
   // Check INT8 steps only

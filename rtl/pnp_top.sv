@@ -138,6 +138,10 @@ module pnp_top
   logic itx_v_valid;
   step_t itx_v_step;
   vin_t itx_v_data;
+  // Waive the unused pair until the array takes it
+  /* verilator lint_off UNUSEDSIGNAL */
+  vpair_t itx_v_pair;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic itx_retire_valid;
   logic itx_retire_task_last;
   logic itx_idle;
@@ -444,6 +448,7 @@ module pnp_top
       .o_v_valid(itx_v_valid),
       .o_v_step(itx_v_step),
       .o_v_data(itx_v_data),
+      .o_v_pair(itx_v_pair),
       .o_retire_valid(itx_retire_valid),
       .o_retire_task_last(itx_retire_task_last),
       .i_clear(cmd_clear),
