@@ -7,9 +7,14 @@ module tb_pnp_itx;
   localparam int unsigned MEM_WORDS = 1 << SPAD_AW;
   localparam int unsigned PIXEL_W = 8;
 
+  // Odd last pairs place their second plane here, above every plane the bench reads
+  localparam int unsigned OUTSIDE_BASE = 16'hC000;
+  localparam int unsigned OUTSIDE_SPAN = 16'h2000;
+
   typedef struct {
-    step_t step;
-    vin_t  data;
+    step_t  step;
+    vin_t   data;
+    vpair_t pair;
   } expect_t;
 
   logic clk;
@@ -25,6 +30,7 @@ module tb_pnp_itx;
   logic v_valid;
   step_t v_step;
   vin_t v_data;
+  vpair_t v_pair;
   logic retire_valid;
   logic retire_task_last;
   logic clear;
@@ -70,6 +76,10 @@ module tb_pnp_itx;
   bit rate_check;
   int rate_slack;
   int s2_pct;
+  int sp_pct;
+  int outside_reads;
+  int sparse_checked;
+  int single_checked;
 
   pnp_itx dut (
       .i_clk(clk),
@@ -85,6 +95,7 @@ module tb_pnp_itx;
       .o_v_valid(v_valid),
       .o_v_step(v_step),
       .o_v_data(v_data),
+      .o_v_pair(v_pair),
       .o_retire_valid(retire_valid),
       .o_retire_task_last(retire_task_last),
       .i_clear(clear),
@@ -143,11 +154,39 @@ module tb_pnp_itx;
   assign sp_rdata  = pipe_data_r[SPAD_RD_LAT-1];
 
   // Pixel (x, y) lane i of a plane, as the window definition reads it
-  function automatic logic signed [PIXEL_W-1:0] pixel(step_t s, int x, int y, int i);
+  function automatic logic signed [PIXEL_W-1:0] plane_pixel(
+      spad_addr_t base, logic [15:0] pitch, logic [LANES-1:0] mask, int x, int y, int i);
     spad_addr_t word;
-    word = s.plane_base + spad_addr_t'(y * int'(s.row_pitch) + (x >> 1));
-    if (!s.lane_mask[i]) return '0;
+    word = base + spad_addr_t'(y * int'(pitch) + (x >> 1));
+    if (!mask[i]) return '0;
     return mem[word][(x%2)*64+i*PIXEL_W+:PIXEL_W];
+  endfunction
+
+  function automatic logic signed [PIXEL_W-1:0] pixel(step_t s, int x, int y, int i);
+    return plane_pixel(s.plane_base, s.row_pitch, s.lane_mask, x, y, i);
+  endfunction
+
+  // V of the second block of a sparse step, zero for every other step
+  function automatic vpair_t pair_of(step_t s);
+    vpair_t v;
+    int bt[4][4];
+    bt = '{'{1, 0, -1, 0}, '{0, 1, 1, 0}, '{0, -1, 1, 0}, '{0, 1, 0, -1}};
+    v  = '0;
+    if (!s.sparse) return v;
+    for (int g = 0; g < groups_n; g++) begin
+      for (int i = 0; i < lanes_n; i++) begin
+        int sum;
+        sum = 0;
+        for (int y = 0; y < wino_n; y++) begin
+          for (int x = 0; x < wino_n; x++) begin
+            sum += bt[g/4][y] * bt[g%4][x] * int'(plane_pixel(s.pair_base, s.row_pitch, s.pair_mask,
+                                                              int'(s.ix) + x, int'(s.iy) + y, i));
+          end
+        end
+        v[g][i] = elem_t'(sum);
+      end
+    end
+    return v;
   endfunction
 
   // Stride-2 F(2x2) step: phase p = round[1], q = round[0]
@@ -263,6 +302,32 @@ module tb_pnp_itx;
     return count;
   endfunction
 
+  // Reads of a sparse step: two words a row of each plane, the second plane only with
+  // its lanes on, less the columns shared with the previous sparse step of the same pair
+  function automatic int new_sparse_words(step_t s, bit same_pass_only);
+    int first;
+    int prev_first;
+    int shared;
+    int words;
+    int pair_words;
+    first = int'(s.ix) >> 1;
+    words = 2 * 4;
+    pair_words = (s.pair_mask != '0) ? 2 * 4 : 0;
+    if (same_pass_only && (s.swap || s.ix < previous.ix)) return words + pair_words;
+    if (have_previous && previous.sparse && previous.plane_base == s.plane_base &&
+        previous.pair_base == s.pair_base && previous.row_pitch == s.row_pitch &&
+        previous.iy == s.iy) begin
+      prev_first = int'(previous.ix) >> 1;
+      shared = 0;
+      for (int c = first; c <= first + 1; c++) begin
+        if (c >= prev_first && c <= prev_first + 1) shared++;
+      end
+      words -= shared * 4;
+      if (previous.pair_mask != '0 && s.pair_mask != '0) pair_words -= shared * 4;
+    end
+    return words + pair_words;
+  endfunction
+
   // Reads a step needs after the words it shares with an earlier step. The spec bound
   // counts only the previous step of the same pass with the window moved right; the
   // lower bound counts every word shared with the previous step of the task.
@@ -275,14 +340,16 @@ module tb_pnp_itx;
     int words;
     int shared;
     if (is_phase(s)) return new_phase_words(s, same_pass_only);
+    if (s.sparse) return new_sparse_words(s, same_pass_only);
     rows = rows_of(s);
     row_columns(s, first, last);
     words = (last - first + 1) * rows;
     // FP16 stride-2 windows read every other word, and their tiles never overlap
     if (s.fp16 && s.stride2) return 16;
     if (same_pass_only && (s.swap || s.ix < previous.ix)) return words;
-    if (have_previous && previous.plane_base == s.plane_base && previous.row_pitch == s.row_pitch &&
-        previous.iy == s.iy && previous.fp16 == s.fp16 && rows_of(
+    if (have_previous && !previous.sparse && previous.plane_base == s.plane_base &&
+        previous.row_pitch == s.row_pitch && previous.iy == s.iy && previous.fp16 == s.fp16 &&
+        rows_of(
             previous
         ) == rows && !(previous.fp16 && previous.stride2) && !is_phase(
             previous
@@ -301,6 +368,7 @@ module tb_pnp_itx;
     expect_t entry;
     entry.step = s;
     entry.data = given ? data : window_of(s);
+    entry.pair = pair_of(s);
     expected.push_back(entry);
     retire_expected.push_back(s.task_last);
     steps_accepted++;
@@ -324,6 +392,16 @@ module tb_pnp_itx;
   task automatic check_outputs();
     if (rst_n === 1'b1) check_known();
     reads_granted += $countones(sp_valid & sp_gnt);
+    for (int j = 0; j < ITX_PORTS; j++) begin
+      if (sp_valid[j] === 1'b1 && int'(sp_addr[j]) >= OUTSIDE_BASE) begin
+        outside_reads++;
+        errors++;
+        if (errors < 20) begin
+          $display("cycle %0d: port %0d reads word %0d of a plane that no step may read", cycle, j,
+                   sp_addr[j]);
+        end
+      end
+    end
     if (retire_valid) begin
       retired++;
       if (retire_expected.size() == 0) begin
@@ -361,7 +439,22 @@ module tb_pnp_itx;
             end
           end
         end
+        for (int g = 0; g < groups_n; g++) begin
+          for (int i = 0; i < lanes_n; i++) begin
+            if (v_pair[g][i] !== head.pair[g][i]) begin
+              errors++;
+              if (errors < 20) begin
+                $display(
+                    "cycle %0d: sparse %0d ix %0d iy %0d group %0d lane %0d pair got %0d expected %0d",
+                    cycle, head.step.sparse, head.step.ix, head.step.iy, g, i, v_pair[g][i],
+                    head.pair[g][i]);
+              end
+            end
+          end
+        end
         checked++;
+        if (head.step.sparse) sparse_checked++;
+        if (head.step.sparse && head.step.pair_mask == '0) single_checked++;
       end
     end
   endtask
@@ -375,7 +468,7 @@ module tb_pnp_itx;
       if (sp_valid[j] === 1'b1 && $isunknown(sp_addr[j])) known = 1'b0;
     end
     if (v_valid === 1'b1 && $isunknown(v_step)) known = 1'b0;
-    if (v_valid === 1'b1 && v_step.idle === 1'b0 && $isunknown(v_data)) known = 1'b0;
+    if (v_valid === 1'b1 && v_step.idle === 1'b0 && $isunknown({v_data, v_pair})) known = 1'b0;
     if (retire_valid === 1'b1 && $isunknown(retire_task_last)) known = 1'b0;
     if (!known) begin
       errors++;
@@ -542,6 +635,9 @@ module tb_pnp_itx;
           s.idle = 1'b0;
           s.swap = (t == 0);
           s.task_last = 1'b0;
+          s.sparse = 1'b0;
+          s.pair_mask = '0;
+          s.pair_base = '0;
           if (phased) begin
             s.ix = 13'(6 * tiles_c[t]);
             s.iy = 11'(6 * tiles_r[t]);
@@ -576,6 +672,100 @@ module tb_pnp_itx;
     foreach (steps[n]) send_step(steps[n]);
   endtask
 
+  // One sparse compute task: a pass per pair of input blocks, both planes of the pair read
+  // in each step. An odd block count leaves the last pair without a second block, whose
+  // plane is placed where no step may read.
+  task automatic run_sparse_task(int region_base, int start_col, bit shifted_start);
+    int blocks;
+    int pairs;
+    int tile_cols;
+    int tile_rows;
+    int rows;
+    int row_pitch;
+    int plane_pitch;
+    int tiles_r[$];
+    int tiles_c[$];
+    logic [LANES-1:0] last_mask;
+    step_t s;
+    step_t steps[$];
+
+    blocks = $urandom_range(5, 1);
+    tile_rows = $urandom_range(3, 1);
+    tile_cols = $urandom_range(12, 1);
+    last_mask = ($urandom_range(2, 0) == 0) ? LANES'($urandom) : '1;
+
+    // Region geometry, at the conflict-free pitches half of the time
+    rows = 2 * tile_rows + 2;
+    row_pitch = start_col + tile_cols + 2 + $urandom_range(20, 0);
+    if ($urandom_range(1, 0) == 0) row_pitch = row_pitch - row_pitch % 16 + 20;
+    plane_pitch = rows * row_pitch + $urandom_range(7, 0);
+    if ($urandom_range(1, 0) == 0) plane_pitch = plane_pitch - plane_pitch % 4 + 6;
+
+    for (int r = 0; r < tile_rows; r++) begin
+      for (int c = start_col; c < start_col + tile_cols; c++) begin
+        tiles_r.push_back(r);
+        tiles_c.push_back(c);
+      end
+    end
+    pairs = (blocks + 1) / 2;
+    if (shifted_start) begin
+      pairs   = 1;
+      tiles_r = '{tiles_r[0]};
+      tiles_c = '{tiles_c[0]};
+    end
+
+    for (int j = 0; j < pairs; j++) begin
+      foreach (tiles_r[t]) begin
+        s = step_t'({4{$urandom}});
+        s.mode = MODE_WINO2;
+        s.fp16 = 1'b0;
+        s.stride2 = 1'b0;
+        s.sparse = 1'b1;
+        s.round = '0;
+        s.lane_mask = (2 * j == blocks - 1) ? last_mask : '1;
+        s.plane_base = spad_addr_t'(region_base + 2 * j * plane_pitch);
+        if (2 * j + 1 < blocks) begin
+          s.pair_base = spad_addr_t'(region_base + (2 * j + 1) * plane_pitch);
+          s.pair_mask = (2 * j + 1 == blocks - 1) ? last_mask : '1;
+        end else begin
+          s.pair_base = spad_addr_t'(OUTSIDE_BASE + $urandom_range(OUTSIDE_SPAN - 1, 0));
+          s.pair_mask = '0;
+        end
+        s.row_pitch = 16'(row_pitch);
+        s.ix = 13'(2 * tiles_c[t]);
+        s.iy = 11'(2 * tiles_r[t]);
+        s.idle = 1'b0;
+        s.swap = (t == 0);
+        s.task_last = 1'b0;
+        steps.push_back(s);
+        if ($urandom_range(19, 0) == 0) begin
+          s.idle = 1'b1;
+          s.swap = 1'b0;
+          steps.push_back(s);
+        end
+      end
+      for (int t = tiles_r.size(); t < int'(ACC_RMW_LAT); t++) begin
+        s.idle = 1'b1;
+        s.swap = 1'b0;
+        steps.push_back(s);
+      end
+    end
+    steps[steps.size()-1].task_last = 1'b1;
+    foreach (steps[n]) send_step(steps[n]);
+  endtask
+
+  // Pick a task of the mode: sparse F(2x2) or any other
+  task automatic run_kind(mode_e mode, bit stride2, bit sparse, int region_base, int start_col,
+                          bit shifted_start);
+    if (sparse) run_sparse_task(region_base, start_col, shifted_start);
+    else run_task(mode, stride2, region_base, start_col, shifted_start);
+  endtask
+
+  // With +sp_pct=N, N% of the INT8 tasks are sparse
+  function automatic bit pick_sparse();
+    return sp_pct > 0 && $urandom_range(99, 0) < sp_pct;
+  endfunction
+
   function automatic mode_e random_mode();
     case ($urandom_range(
         4, 0
@@ -608,27 +798,33 @@ module tb_pnp_itx;
     for (int n = 0; n < tasks; n++) begin
       mode_e mode;
       bit stride2;
+      bit sparse;
       int base;
       int start_col;
       mode = random_mode();
       if (mode == MODE_WINO2) stride2 = s2_pct > 0 && $urandom_range(99, 0) < s2_pct;
       else stride2 = $urandom_range(2, 0) == 0;
+      sparse = pick_sparse();
+      if (sparse) begin
+        mode = MODE_WINO2;
+        stride2 = 1'b0;
+      end
       base = $urandom_range(20000, 0);
       start_col = $urandom_range(3, 0);
       if (n % 25 == 0) begin
-        $display("cycle %0d: task %0d of %0d, mode %0d stride2 %0d", cycle, n, tasks, mode,
-                 stride2);
+        $display("cycle %0d: task %0d of %0d, mode %0d stride2 %0d sparse %0d", cycle, n, tasks,
+                 mode, stride2, sparse);
       end
-      run_task(mode, stride2, base, start_col, 1'b0);
+      run_kind(mode, stride2, sparse, base, start_col, 1'b0);
       case ($urandom_range(
           5, 0
       ))
         0: begin
           // Reload the region between two tasks whose windows overlap
-          run_task(mode, stride2, base, start_col, 1'b1);
+          run_kind(mode, stride2, sparse, base, start_col, 1'b1);
           wait_idle();
           fill_memory();
-          run_task(mode, stride2, base, start_col + 1, 1'b1);
+          run_kind(mode, stride2, sparse, base, start_col + 1, 1'b1);
         end
         1: begin
           wait_idle();
@@ -644,7 +840,7 @@ module tb_pnp_itx;
         wait_idle();
         check_reads();
         fork
-          run_task(mode, stride2, base, start_col, 1'b0);
+          run_kind(mode, stride2, sparse, base, start_col, 1'b0);
           begin
             repeat ($urandom_range(12, 2)) @(posedge clk);
           end
@@ -739,6 +935,54 @@ module tb_pnp_itx;
     end
   endtask
 
+  // Sparse passes of 64 tiles (2 tile rows of 32) over two full pairs and an odd last
+  // pair, at an IN row pitch of 4 modulo 16 and a plane pitch of 2 modulo 4 with every
+  // grant: one step a cycle, 16 reads at a tile row's first tile and 8 after
+  task automatic run_rate_sparse();
+    localparam int TILE_ROWS = 2;
+    localparam int TILE_COLS = 32;
+    localparam int PAIRS = 3;
+    localparam int ROW_PITCH = 16 * 3 + 4;
+    localparam int PLANE_PITCH = (2 * TILE_ROWS + 2) * ROW_PITCH + 2;
+    int first_cycle;
+    int outputs_before;
+    wait_idle();
+    first_cycle = cycle;
+    outputs_before = steps_out;
+    for (int j = 0; j < PAIRS; j++) begin
+      for (int t = 0; t < TILE_ROWS * TILE_COLS; t++) begin
+        step_t s;
+        s = '0;
+        s.mode = MODE_WINO2;
+        s.sparse = 1'b1;
+        s.lane_mask = '1;
+        s.plane_base = spad_addr_t'(2000 + 2 * j * PLANE_PITCH);
+        if (j < PAIRS - 1) begin
+          s.pair_base = spad_addr_t'(2000 + (2 * j + 1) * PLANE_PITCH);
+          s.pair_mask = '1;
+        end else begin
+          s.pair_base = spad_addr_t'(OUTSIDE_BASE);
+          s.pair_mask = '0;
+        end
+        s.row_pitch = 16'(ROW_PITCH);
+        s.ix = 13'(2 * (t % TILE_COLS));
+        s.iy = 11'(2 * (t / TILE_COLS));
+        s.swap = (t == 0);
+        s.task_last = (j == PAIRS - 1) && (t == TILE_ROWS * TILE_COLS - 1);
+        send_step(s);
+      end
+    end
+    wait_idle();
+    $display("rate: sparse F(2x2), %0d steps of %0d pairs in %0d cycles",
+             steps_out - outputs_before, PAIRS, cycle - first_cycle);
+    if (steps_out - outputs_before != PAIRS * TILE_ROWS * TILE_COLS ||
+        cycle - first_cycle > PAIRS * TILE_ROWS * TILE_COLS + 12) begin
+      errors++;
+      $display("rate below one step a cycle");
+    end
+    check_reads();
+  endtask
+
   // Read a case: scratchpad words, then steps with the expected V of each working step
   task automatic load_case(string path);
     string title;
@@ -794,6 +1038,9 @@ module tb_pnp_itx;
         $finish;
       end
       s = step_t'({4{$urandom}});
+      s.sparse = 1'b0;
+      s.pair_mask = '0;
+      s.pair_base = '0;
       s.mode = mode_e'(field[0]);
       s.fp16 = 1'b1;
       s.stride2 = field[1][0];
@@ -824,8 +1071,9 @@ module tb_pnp_itx;
     $display("case %s: %0d steps", path, case_steps.size());
   endtask
 
-  // Send the case's tasks; with +mix an INT8 task runs before some of them without a pause,
-  // and with +rate each task must keep up with one FP16 step every FP_STEP_CYCLES
+  // Send the case's tasks; with +mix an INT8 task runs before some of them without a pause
+  // (before every one with +sp_pct), and with +rate each task must keep up with one FP16
+  // step every FP_STEP_CYCLES
   task automatic run_case();
     int task_number;
     int first_cycle;
@@ -836,8 +1084,13 @@ module tb_pnp_itx;
       step_t s;
       vin_t  data;
       if (task_steps == 0) begin
-        if (mix && $urandom_range(1, 0) == 0) begin
-          run_task(random_mode(), 1'b0, $urandom_range(20000, 0), $urandom_range(3, 0), 1'b0);
+        if (mix && (sp_pct > 0 || $urandom_range(1, 0) == 0)) begin
+          mode_e mode;
+          bit sparse;
+          mode   = random_mode();
+          sparse = pick_sparse();
+          run_kind(sparse ? MODE_WINO2 : mode, 1'b0, sparse, $urandom_range(20000, 0),
+                   $urandom_range(3, 0), 1'b0);
         end
         if (rate_check) wait_idle();
         first_cycle = cycle;
@@ -896,7 +1149,9 @@ module tb_pnp_itx;
     rate_check = $test$plusargs("rate");
     if (!$value$plusargs("rate_slack=%d", rate_slack)) rate_slack = 16;
     if (!$value$plusargs("s2_pct=%d", s2_pct)) s2_pct = 0;
-    reads_exact = (test == "rate") || (test == "rate_phase") || $test$plusargs("rate");
+    if (!$value$plusargs("sp_pct=%d", sp_pct)) sp_pct = 0;
+    reads_exact = (test == "rate") || (test == "rate_phase") || (test == "rate_sparse") ||
+        $test$plusargs("rate");
     lanes_n = LANES;
     groups_n = GROUPS;
     wino_n = 4;
@@ -906,6 +1161,9 @@ module tb_pnp_itx;
     steps_accepted = 0;
     steps_out = 0;
     retired = 0;
+    outside_reads = 0;
+    sparse_checked = 0;
+    single_checked = 0;
     reads_granted = 0;
     reads_expected = 0;
     reads_least = 0;
@@ -934,6 +1192,8 @@ module tb_pnp_itx;
       run_rate();
     end else if (test == "rate_phase") begin
       run_rate_phase();
+    end else if (test == "rate_sparse") begin
+      run_rate_sparse();
     end else if (test == "case") begin
       if (!$value$plusargs("case=%s", case_path)) begin
         $display("TEST FAILED: +test=case needs +case=<file>");
@@ -955,7 +1215,10 @@ module tb_pnp_itx;
       $display("nothing was checked");
     end
     check_reads();
-    $display("checked %0d windows of %0d steps, %0d retired", checked, steps_out, retired);
+    $display("checked %0d windows of %0d steps, %0d retired, %0d reads outside the planes",
+             checked, steps_out, retired, outside_reads);
+    $display("checked %0d sparse windows, %0d of them without a second block", sparse_checked,
+             single_checked);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
