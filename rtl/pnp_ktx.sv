@@ -18,6 +18,7 @@ module pnp_ktx
     output logic [3:0] o_wset_group,
     output logic o_wset_all,
     output wset_t o_wset_data,
+    output wsel_t o_wset_sel,
     input logic i_swapped,
     output logic o_wsum_valid,
     output logic o_wsum_buf,
@@ -60,6 +61,7 @@ module pnp_ktx
   logic [SLOTS_N-1:0] slot_ready_r;
   pass_t [SLOTS_N-1:0] slot_pass_r;
   raw_t [SLOTS_N-1:0] slot_raw_r;
+  tail_t [SLOTS_N-1:0] slot_tail_r;
   logic write_ptr_r;
 
   logic pass_start;
@@ -119,7 +121,7 @@ module pnp_ktx
       rd_half_r   <= i_kreq.half;
       rd_word_r   <= i_kreq.word;
       rd_chunk_r  <= '0;
-      rd_chunks_r <= block_chunks(i_kreq.mode, i_kreq.fp16);
+      rd_chunks_r <= block_chunks(i_kreq.mode, i_kreq.fp16, i_kreq.sparse);
     end else if (rd_busy_r) begin
       rd_word_r  <= rd_word_r + word_addr_t'(2);
       rd_chunk_r <= rd_chunk_r + chunk_t'(1);
@@ -166,13 +168,20 @@ module pnp_ktx
           slot_raw_r[s][c*CHUNK_BYTES+:CHUNK_BYTES] <= {i_wbr_rdata[1], i_wbr_rdata[0]};
         end
       end
+      for (int c = 0; c < TAIL_CHUNKS; c++) begin
+        if (ret_valid && (ret_slot == s[0]) && (ret_chunk == chunk_t'(RAW_CHUNKS + c))) begin
+          slot_tail_r[s][c*CHUNK_BYTES+:CHUNK_BYTES] <= {i_wbr_rdata[1], i_wbr_rdata[0]};
+        end
+      end
       if (accept && (alloc_r == s[0])) begin
         slot_pass_r[s].mode <= i_kreq.mode;
         slot_pass_r[s].fp16 <= i_kreq.fp16;
         slot_pass_r[s].stride2 <= i_kreq.stride2 && (i_kreq.mode == MODE_WINO2);
         slot_pass_r[s].tap <= i_kreq.tap;
         slot_pass_r[s].round <= i_kreq.round;
+        slot_pass_r[s].sparse <= i_kreq.sparse;
         slot_pass_r[s].in_mask <= i_kreq.in_mask;
+        slot_pass_r[s].pair_mask <= i_kreq.pair_mask;
         slot_pass_r[s].sum_clear <= i_kreq.sum_clear;
         slot_pass_r[s].sum_last <= i_kreq.sum_last;
         slot_pass_r[s].buffer <= i_kreq.buffer;
@@ -231,6 +240,7 @@ module pnp_ktx
       .i_pass_valid  (int8_valid),
       .i_pass        (slot_pass_r[write_ptr_r]),
       .i_raw         (slot_raw_r[write_ptr_r]),
+      .i_tail        (slot_tail_r[write_ptr_r]),
       .i_sum_room    (sum_room),
       .i_fp_valid    (fp_out_valid),
       .i_fp_group    (fp_group),
@@ -247,6 +257,7 @@ module pnp_ktx
       .o_wset_group  (o_wset_group),
       .o_wset_all    (o_wset_all),
       .o_wset_data   (o_wset_data),
+      .o_wset_sel    (o_wset_sel),
       .i_swapped     (i_swapped),
       .o_kset_full   (o_kset_full),
       .o_sum_valid   (sum_valid),
@@ -340,6 +351,12 @@ module pnp_ktx
   ) && $stable(
       o_wsum_buf
   ));
+
+  // Check sparse requests
+  a_sparse_int8_wino2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_kreq_valid && i_kreq.sparse |-> (i_kreq.mode == MODE_WINO2) && !i_kreq.fp16
+      && !i_kreq.stride2 && (i_kreq.tap == '0) && (i_kreq.round == '0));
 
   // Check stride-2 taps and phases
   a_phase_tap :

@@ -247,9 +247,9 @@ module pnp_ktx_fp
     end
   end
 
-  // The builder is chosen by the format, so it needs no copy of it
+  // The builder is chosen by the format, so it needs no copy of it, and FP16 has no sparse sets
   logic unused_pass;
-  assign unused_pass = i_pass.fp16;
+  assign unused_pass = ^{i_pass.fp16, i_pass.sparse, i_pass.pair_mask};
 
   // Assertions
 `ifndef SYNTHESIS

@@ -9,11 +9,22 @@ package pnp_ktx_pkg;
   localparam int unsigned CHUNK_BYTES = 2 * WBUF_WW / 8;
   localparam int unsigned RAW_CHUNKS = 18;
   localparam int unsigned RAW_BYTES = RAW_CHUNKS * CHUNK_BYTES;
-  localparam int unsigned CHUNK_W = $clog2(RAW_CHUNKS + 1);
   localparam int unsigned TROW_W = 10;
+
+  // Sparse set: the pair block's chunks, then a tail of the rest
+  localparam int unsigned SET_CHUNKS = SPARSE_SET_WORDS / 2;
+  localparam int unsigned TAIL_CHUNKS = SET_CHUNKS - RAW_CHUNKS;
+  localparam int unsigned TAIL_BYTES = TAIL_CHUNKS * CHUNK_BYTES;
+  localparam int unsigned SET_BYTES = RAW_BYTES + TAIL_BYTES;
+  localparam int unsigned SEL_BYTES = SPARSE_SEL_WORDS * WBUF_WW / 8;
+  localparam int unsigned POS_BYTES = SPARSE_POS_WORDS * WBUF_WW / 8;
+  localparam int unsigned CHUNK_W = $clog2(SET_CHUNKS + 1);
 
   typedef logic signed [7:0] weight_t;
   typedef weight_t [RAW_BYTES-1:0] raw_t;
+  typedef weight_t [TAIL_BYTES-1:0] tail_t;
+  typedef logic [SET_BYTES*8-1:0] sparse_set_t;
+  typedef logic signed [SPARSE_VALUE_W-1:0] sparse_value_t;
   typedef logic signed [TROW_W-1:0] trow_t;
   typedef trow_t [LANES-1:0][LANES-1:0][2:0] trows_t;
 
@@ -63,14 +74,18 @@ package pnp_ktx_pkg;
     logic stride2;
     logic [3:0] tap;
     logic [1:0] round;
+    logic sparse;
     logic [LANES-1:0] in_mask;
+    logic [LANES-1:0] pair_mask;
     logic sum_clear;
     logic sum_last;
     logic buffer;
   } pass_t;
 
-  // Pair block read cycles
-  function automatic logic [CHUNK_W-1:0] block_chunks(input mode_e mode, input logic fp16);
+  // Pair block or sparse set read cycles
+  function automatic logic [CHUNK_W-1:0] block_chunks(input mode_e mode, input logic fp16,
+                                                      input logic sparse);
+    if (sparse) return CHUNK_W'(SET_CHUNKS);
     case (mode)
       MODE_CONV1, MODE_MATMUL: return fp16 ? CHUNK_W'(2) : CHUNK_W'(1);
       MODE_DW: return fp16 ? CHUNK_W'(3) : CHUNK_W'(2);

@@ -9,6 +9,7 @@ module pnp_ktx_set
     input logic i_pass_valid,
     input pass_t i_pass,
     input raw_t i_raw,
+    input tail_t i_tail,
     input logic i_sum_room,
     input logic i_fp_valid,
     input logic [3:0] i_fp_group,
@@ -25,6 +26,7 @@ module pnp_ktx_set
     output logic [3:0] o_wset_group,
     output logic o_wset_all,
     output wset_t o_wset_data,
+    output wsel_t o_wset_sel,
     input logic i_swapped,
     output logic o_kset_full,
     output logic o_sum_valid,
@@ -57,6 +59,9 @@ module pnp_ktx_set
   logic padding_group;
 
   trows_t trows;
+  sparse_set_t sparse_set;
+  wreg_t [LANES-1:0][LANES-1:0] sparse_values;
+  wsel_t sparse_sel;
   logic s1_valid_r;
   group_t s1_group_r;
   logic s1_all_r;
@@ -68,7 +73,10 @@ module pnp_ktx_set
   logic s1_stride2_r;
   logic s1_odd_col_r;
   logic s1_padding_r;
+  logic s1_sparse_r;
   trows_t s1_trows_r;
+  wreg_t [LANES-1:0][LANES-1:0] s1_values_r;
+  wsel_t s1_sel_r;
   logic s1_ready;
 
   wreg_t [LANES-1:0][LANES-1:0] set_nxt;
@@ -82,7 +90,9 @@ module pnp_ktx_set
   logic s2_buffer_r;
   logic s2_stride2_r;
   logic s2_padding_r;
+  logic s2_sparse_r;
   wset_t s2_set_r;
+  wsel_t s2_sel_r;
   logic s2_ready;
 
   logic writable;
@@ -93,7 +103,7 @@ module pnp_ktx_set
   logic held_r;
 
   // Step through the groups
-  assign winograd = (i_pass.mode == MODE_WINO2);
+  assign winograd = (i_pass.mode == MODE_WINO2) || i_pass.sparse;
   assign pass_last_group = winograd ? (group_r == LAST_GROUP) : 1'b1;
   assign issue = i_pass_valid && s1_ready && ((group_r != '0) || !i_pass.sum_last || i_sum_room);
   assign o_pass_start = issue && (group_r == '0);
@@ -180,6 +190,35 @@ module pnp_ktx_set
     end
   end
 
+  // Stage 1, unpack the group's sparse entries
+  // An entry whose selected lane lies outside the channel count is written as zero, as a
+  // dense weight of such a lane is, so that the weight sum can fold the written set.
+  assign sparse_set = {i_tail, i_raw};
+
+  always_comb begin
+    for (int o = 0; o < LANES; o++) begin
+      for (int k = 0; k < LANES; k++) begin
+        logic select;
+        sparse_value_t value;
+        int entry;
+        entry  = o * LANES + k;
+        select = 1'b0;
+        value  = '0;
+        for (int p = 0; p < GROUPS; p++) begin
+          int first;
+          first = (SEL_BYTES + p * POS_BYTES) * 8 + entry * SPARSE_VALUE_W;
+          if (group_r == group_t'(p)) begin
+            select = sparse_set[p*LANES*LANES+entry];
+            value  = sparse_set[first+:SPARSE_VALUE_W];
+          end
+        end
+        sparse_sel[o][k] = select;
+        sparse_values[o][k] = (select ? i_pass.pair_mask[k] : i_pass.in_mask[k]) ? wreg_t'(value)
+            : '0;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       s1_valid_r <= 1'b0;
@@ -200,7 +239,10 @@ module pnp_ktx_set
       s1_stride2_r <= i_pass.stride2;
       s1_odd_col_r <= i_pass.round[0];
       s1_padding_r <= padding_group;
+      s1_sparse_r <= i_pass.sparse;
       s1_trows_r <= trows;
+      s1_values_r <= sparse_values;
+      s1_sel_r <= sparse_sel;
     end
   end
 
@@ -222,7 +264,9 @@ module pnp_ktx_set
         // Take the middle column and a column of padding zeros at phase column parity 1
         first  = s1_odd_col_r ? middle : left;
         second = s1_odd_col_r ? '0 : right;
-        if (s1_all_r) begin
+        if (s1_sparse_r) begin
+          set_nxt[o][i] = s1_values_r[o][i];
+        end else if (s1_all_r) begin
           set_nxt[o][i] = wreg_t'(s1_trows_r[o][i][0]);
         end else if (s1_stride2_r) begin
           case (s1_group_r[1:0])
@@ -266,6 +310,8 @@ module pnp_ktx_set
       s2_buffer_r <= s1_buffer_r;
       s2_stride2_r <= s1_stride2_r;
       s2_padding_r <= s1_padding_r;
+      s2_sparse_r <= s1_sparse_r;
+      s2_sel_r <= s1_sparse_r ? s1_sel_r : '0;
       for (int o = 0; o < LANES; o++) begin
         for (int i = 0; i < LANES; i++) begin
           s2_set_r[o][i] <= opnd_t'(set_nxt[o][i]);
@@ -304,11 +350,13 @@ module pnp_ktx_set
       o_wset_group = i_fp_group;
       o_wset_all   = i_fp_all;
       o_wset_data  = i_fp_data;
+      o_wset_sel   = '0;
     end else begin
       o_wset_valid = write;
       o_wset_group = s2_group_r;
       o_wset_all   = s2_all_r;
       o_wset_data  = s2_set_r;
+      o_wset_sel   = s2_sel_r;
     end
   end
 
@@ -357,6 +405,14 @@ module pnp_ktx_set
       o_wset_valid && !o_wset_all && !s2_last_r |=> !o_wset_valid || (o_wset_group == $past(
       o_wset_group
   ) + group_t'(1)));
+
+  a_sel_only_sparse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wset_valid && (i_fp_valid || !s2_sparse_r) |-> (o_wset_sel == '0));
+
+  a_sparse_per_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wset_valid && !i_fp_valid && s2_sparse_r |-> !o_wset_all);
 
   a_pass_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

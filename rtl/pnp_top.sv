@@ -153,6 +153,9 @@ module pnp_top
   logic [3:0] ktx_wset_group;
   logic ktx_wset_all;
   wset_t ktx_wset_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wsel_t ktx_wset_sel;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic ktx_wsum_valid;
   logic ktx_wsum_buf;
   wsums_t ktx_wsum;
@@ -470,6 +473,7 @@ module pnp_top
       .o_wset_group(ktx_wset_group),
       .o_wset_all(ktx_wset_all),
       .o_wset_data(ktx_wset_data),
+      .o_wset_sel(ktx_wset_sel),
       .i_swapped(mac_swapped),
       .o_wsum_valid(ktx_wsum_valid),
       .o_wsum_buf(ktx_wsum_buf),
