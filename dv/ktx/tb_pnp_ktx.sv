@@ -7,6 +7,13 @@ module tb_pnp_ktx;
   localparam int unsigned WBUF_WORDS = 2 * WBUF_HALF_WORDS;
   localparam int unsigned WORD_BYTES = WBUF_WW / 8;
   localparam int unsigned SET_BUDGET = 16;
+
+  // A sparse set is read in 26 cycles, two words a cycle
+  localparam int unsigned SPARSE_BUDGET = 26;
+  localparam int unsigned SPARSE_WORDS = 52;
+  localparam int unsigned SPARSE_SEL_BYTES = 128;
+  localparam int unsigned SPARSE_POS_BYTES = 96;
+  localparam int unsigned SPARSE_SUM_POS = 5;
   localparam int unsigned WATCHDOG = 200000;
   localparam int unsigned STALL_LIMIT = 5000;
 
@@ -27,22 +34,43 @@ module tb_pnp_ktx;
     int word;
     int tap;
     logic [LANES-1:0] in_mask;
+    logic [LANES-1:0] pair_mask;
     bit sum_clear;
     bit sum_last;
     bit buffer;
     bit fp16;
     bit stride2;
+    bit sparse;
     int round;
     int fp_index;
   } pass_s;
 
   typedef struct {
     int w[GROUPS][LANES][LANES];
+    bit sel[GROUPS][LANES][LANES];
     mode_e mode;
     bit fp16;
     bit stride2;
+    bit sparse;
+    int zeroed;
+    int low;
+    int high;
     logic [GROUPS-1:0] groups;
   } set_s;
+
+  // Select patterns and value patterns of packed sparse sets
+  typedef enum int {
+    SEL_CLEAR,
+    SEL_SET,
+    SEL_RANDOM
+  } sel_kind_e;
+
+  typedef enum int {
+    VALUE_RANDOM,
+    VALUE_EXTREME,
+    VALUE_LOW,
+    VALUE_HIGH
+  } value_kind_e;
 
   // FP16 passes and their exact sets, from the fractions reference
   typedef struct {
@@ -54,6 +82,7 @@ module tb_pnp_ktx;
   typedef struct {
     int s[LANES];
     bit buffer;
+    bit sparse;
   } sums_s;
 
   typedef enum int {
@@ -76,6 +105,7 @@ module tb_pnp_ktx;
   logic [3:0] wset_group;
   logic wset_all;
   wset_t wset_data;
+  wsel_t wset_sel;
   logic swapped;
   logic wsum_valid;
   logic wsum_buf;
@@ -99,6 +129,7 @@ module tb_pnp_ktx;
       .o_wset_group(wset_group),
       .o_wset_all  (wset_all),
       .o_wset_data (wset_data),
+      .o_wset_sel  (wset_sel),
       .i_swapped   (swapped),
       .o_wsum_valid(wsum_valid),
       .o_wsum_buf  (wsum_buf),
@@ -123,6 +154,7 @@ module tb_pnp_ktx;
 
   // Array model: shadow set and swap control
   int shadow[GROUPS][LANES][LANES];
+  bit shadow_sel[GROUPS][LANES][LANES];
   logic [GROUPS-1:0] shadow_written;
   bit shadow_taken;
   int swap_wait;
@@ -175,6 +207,24 @@ module tb_pnp_ktx;
   event sample_time;
   event sampled;
 
+  // Sparse sets and their figures
+  bit sparse_mix;
+  bit last_set_sparse;
+  int swap_delay_fixed;
+  int sparse_sets;
+  int sparse_sums;
+  int sparse_sel_count[3];
+  int sparse_low_seen;
+  int sparse_high_seen;
+  int sparse_sel_zeroed;
+  int sparse_pair_off;
+  int sparse_block_off;
+  int sparse_odd_last;
+  int sparse_packed;
+  int sparse_switches;
+  int last_accept_cycle;
+  int accept_to_full;
+
   task automatic fail(string what);
     errors++;
     $display("TEST FAILED: cycle %0d: %s", cycle, what);
@@ -214,6 +264,7 @@ module tb_pnp_ktx;
     e.mode = p.mode;
     e.fp16 = 1'b1;
     e.stride2 = p.stride2;
+    e.sparse = 1'b0;
     e.groups = '0;
     // Keep the set loops rolled in Verilator, whose unrolled copies of them
     // take the C++ compiler many minutes
@@ -221,7 +272,8 @@ module tb_pnp_ktx;
     for (int grp = 0; grp < GROUPS; grp++) begin
       for (int o = 0; o < LANES; o++) begin
         for (int i = 0; i < LANES; i++) begin
-          e.w[grp][o][i] = 0;
+          e.w[grp][o][i]   = 0;
+          e.sel[grp][o][i] = 1'b0;
         end
       end
     end
@@ -241,12 +293,70 @@ module tb_pnp_ktx;
     return e;
   endfunction
 
+  // Bit n of the sparse set of a pass, bytes little-endian from its first word
+  function automatic bit set_bit(pass_s p, int n);
+    int a;
+    logic [7:0] v;
+    a = (p.half ? WBUF_HALF_WORDS : 0) + ((p.word + n / 8 / WORD_BYTES) % WBUF_HALF_WORDS);
+    v = wbuf[a][((n/8)%WORD_BYTES)*8+:8];
+    return v[n%8];
+  endfunction
+
+  function automatic bit sparse_select(pass_s p, int pos, int o, int k);
+    return set_bit(p, pos * 64 + o * 8 + k);
+  endfunction
+
+  // Entry value, 12-bit two's complement in the position's 768-bit field
+  function automatic int sparse_value(pass_s p, int pos, int o, int k);
+    int v;
+    int first;
+    v = 0;
+    first = (SPARSE_SEL_BYTES + SPARSE_POS_BYTES * pos) * 8 + 12 * (o * 8 + k);
+    for (int b = 0; b < 12; b++) begin
+      if (set_bit(p, first + b)) v += 1 << b;
+    end
+    return (v >= 2048) ? v - 4096 : v;
+  endfunction
+
+  // An entry counts when its selected channel lies inside the channel count
+  function automatic bit sparse_counts(pass_s p, int pos, int o, int k);
+    return sparse_select(p, pos, o, k) ? p.pair_mask[k] : p.in_mask[k];
+  endfunction
+
+  // Expected sparse set: entries pass through, zero where they do not count
+  function automatic set_s expected_sparse_set(pass_s p);
+    set_s e;
+    e.mode    = p.mode;
+    e.fp16    = 1'b0;
+    e.stride2 = 1'b0;
+    e.sparse  = 1'b1;
+    e.groups  = '1;
+    e.zeroed  = 0;
+    e.low     = 0;
+    e.high    = 0;
+    /*verilator unroll_disable*/
+    for (int pos = 0; pos < GROUPS; pos++) begin
+      for (int o = 0; o < LANES; o++) begin
+        for (int k = 0; k < LANES; k++) begin
+          e.sel[pos][o][k] = sparse_select(p, pos, o, k);
+          e.w[pos][o][k]   = sparse_counts(p, pos, o, k) ? sparse_value(p, pos, o, k) : 0;
+          if (!sparse_counts(p, pos, o, k) && (sparse_value(p, pos, o, k) != 0)) e.zeroed++;
+          if (e.w[pos][o][k] == -2048) e.low++;
+          if (e.w[pos][o][k] == 2047) e.high++;
+        end
+      end
+    end
+    return e;
+  endfunction
+
   function automatic set_s expected_set(pass_s p);
     set_s e;
     if (p.fp16) return expected_fp_set(p);
+    if (p.sparse) return expected_sparse_set(p);
     e.mode    = p.mode;
     e.fp16    = 1'b0;
     e.stride2 = p.stride2;
+    e.sparse  = 1'b0;
     e.groups  = '1;
     /*verilator unroll_disable*/
     for (int o = 0; o < LANES; o++) begin
@@ -297,7 +407,8 @@ module tb_pnp_ktx;
             MODE_DIRECT, MODE_DW: v = g[p.tap/3][p.tap%3];
             default: v = g[0][0];
           endcase
-          e.w[grp][o][i] = p.in_mask[i] ? v : 0;
+          e.w[grp][o][i]   = p.in_mask[i] ? v : 0;
+          e.sel[grp][o][i] = 1'b0;
         end
       end
     end
@@ -307,6 +418,17 @@ module tb_pnp_ktx;
   // Raw weight sums of one pass
   task automatic add_pass_sums(pass_s p);
     if (p.fp16) return;
+    if (p.sparse) begin
+      /*verilator unroll_disable*/
+      for (int o = 0; o < LANES; o++) begin
+        for (int k = 0; k < LANES; k++) begin
+          if (sparse_counts(p, SPARSE_SUM_POS, o, k)) begin
+            acc_sum[o] += sparse_value(p, SPARSE_SUM_POS, o, k);
+          end
+        end
+      end
+      return;
+    end
     /*verilator unroll_disable*/
     for (int o = 0; o < LANES; o++) begin
       for (int i = 0; i < LANES; i++) begin
@@ -342,12 +464,15 @@ module tb_pnp_ktx;
       if ((mode == MODE_DIRECT || mode == MODE_DW) && ($urandom_range(3) == 0)) begin
         p.tap = $urandom_range(8);
       end
-      p.in_mask = mask;
+      p.in_mask   = mask;
+      p.pair_mask = '0;
+      if (sparse_mix) p.pair_mask = 8'($urandom());
       p.sum_clear = (n == 0);
       p.sum_last = (n == passes - 1);
       p.buffer = next_buffer;
       p.fp16 = 1'b0;
       p.stride2 = 1'b0;
+      p.sparse = 1'b0;
       p.round = 0;
       p.fp_index = -1;
       todo.push_back(p);
@@ -374,17 +499,141 @@ module tb_pnp_ktx;
         p.word = at % WBUF_HALF_WORDS;
         p.tap = 0;
         p.in_mask = mask;
+        p.pair_mask = '0;
         p.sum_clear = (blk == 0) && (ph == 0);
         p.sum_last = (blk == blocks - 1) && (ph == 3);
         p.buffer = next_buffer;
         p.fp16 = 1'b0;
         p.stride2 = 1'b1;
+        p.sparse = 1'b0;
         p.round = ph;
         p.fp_index = -1;
         todo.push_back(p);
       end
     end
     next_buffer = !next_buffer;
+  endtask
+
+  // Pack one sparse set in the byte layout of the specification, then read it back
+  task automatic pack_sparse(int half, int word, sel_kind_e sel_kind, value_kind_e value_kind);
+    int u[GROUPS][LANES][LANES];
+    bit sel[GROUPS][LANES][LANES];
+    pass_s probe;
+    /*verilator unroll_disable*/
+    for (int pos = 0; pos < GROUPS; pos++) begin
+      for (int o = 0; o < LANES; o++) begin
+        for (int k = 0; k < LANES; k++) begin
+          case (sel_kind)
+            SEL_CLEAR: sel[pos][o][k] = 1'b0;
+            SEL_SET:   sel[pos][o][k] = 1'b1;
+            default:   sel[pos][o][k] = 1'($urandom());
+          endcase
+          case (value_kind)
+            VALUE_LOW: u[pos][o][k] = -2048;
+            VALUE_HIGH: u[pos][o][k] = 2047;
+            VALUE_EXTREME: u[pos][o][k] = ($urandom_range(1) == 0) ? -2048 : 2047;
+            default: u[pos][o][k] = int'($urandom_range(4095)) - 2048;
+          endcase
+        end
+      end
+    end
+
+    // Write the select field, then each position's value field
+    /*verilator unroll_disable*/
+    for (int pos = 0; pos < GROUPS; pos++) begin
+      for (int o = 0; o < LANES; o++) begin
+        for (int k = 0; k < LANES; k++) begin
+          int entry;
+          int first;
+          logic [11:0] bits;
+          entry = o * LANES + k;
+          put_set_bit(half, word, pos * 64 + entry, sel[pos][o][k]);
+          bits  = 12'(u[pos][o][k]);
+          first = (SPARSE_SEL_BYTES + pos * SPARSE_POS_BYTES) * 8 + 12 * entry;
+          for (int b = 0; b < 12; b++) put_set_bit(half, word, first + b, bits[b]);
+        end
+      end
+    end
+
+    // Read the set back through the decoder that the expected sets use
+    probe.half = 1'(half);
+    probe.word = word;
+    /*verilator unroll_disable*/
+    for (int pos = 0; pos < GROUPS; pos++) begin
+      for (int o = 0; o < LANES; o++) begin
+        for (int k = 0; k < LANES; k++) begin
+          if ((sparse_select(
+                  probe, pos, o, k
+              ) != sel[pos][o][k]) || (sparse_value(
+                  probe, pos, o, k
+              ) != u[pos][o][k])) begin
+            fail($sformatf("packed sparse entry (%0d, %0d, %0d) reads back wrong", pos, o, k));
+            return;
+          end
+        end
+      end
+    end
+    sparse_packed++;
+    sparse_sel_count[int'(sel_kind)]++;
+  endtask
+
+  // Bit n of a set: bit n mod 256 of its word n / 256, within the half
+  task automatic put_set_bit(int half, int word, int n, bit v);
+    int a;
+    a = half * WBUF_HALF_WORDS + (word + n / WBUF_WW) % WBUF_HALF_WORDS;
+    wbuf[a][n%WBUF_WW] = v;
+  endtask
+
+  // Queue the sparse passes of one output block, one pass per pair. The last pair
+  // takes its own masks. A word below zero places each set at random.
+  task automatic plan_sparse(int pairs, int word = -1, int half = -1,
+                             logic [LANES-1:0] last_mask = 8'hFF,
+                             logic [LANES-1:0] last_pair_mask = 8'hFF, bit random_masks = 1'b0);
+    if (half < 0) half = $urandom_range(1);
+    for (int j = 0; j < pairs; j++) begin
+      pass_s p;
+      bit last;
+      last = (j == pairs - 1);
+      p.mode = MODE_WINO2;
+      p.half = 1'(half);
+      p.word = (word >= 0) ? (word + SPARSE_WORDS * j) % WBUF_HALF_WORDS :
+          $urandom_range(WBUF_HALF_WORDS - 1);
+      p.tap = 0;
+      p.in_mask = last ? last_mask : 8'hFF;
+      p.pair_mask = last ? last_pair_mask : 8'hFF;
+      if (random_masks) begin
+        p.in_mask   = 8'($urandom());
+        p.pair_mask = 8'($urandom());
+      end
+      p.sum_clear = (j == 0);
+      p.sum_last = last;
+      p.buffer = next_buffer;
+      p.fp16 = 1'b0;
+      p.stride2 = 1'b0;
+      p.sparse = 1'b1;
+      p.round = 0;
+      p.fp_index = -1;
+      todo.push_back(p);
+    end
+    next_buffer = !next_buffer;
+  endtask
+
+  // Queue a sparse output block with the masks of a random channel count
+  task automatic plan_sparse_random();
+    int pairs;
+    logic [LANES-1:0] partial;
+    pairs   = 1 + $urandom_range(3);
+    partial = 8'hFF >> $urandom_range(7);
+    case ($urandom_range(
+        5
+    ))
+      0: plan_sparse(pairs);
+      1: plan_sparse(pairs, -1, -1, 8'hFF, partial);
+      2: plan_sparse(pairs, -1, -1, partial, 8'h00);
+      3: plan_sparse(pairs, -1, -1, 8'hFF, 8'h00);
+      4: plan_sparse(pairs, -1, -1, 8'hFF, 8'hFF, 1'b1);
+      default: plan_sparse(pairs, $urandom_range(WBUF_HALF_WORDS - 1));
+    endcase
   endtask
 
   // Fill raw blocks with -128 and 127 only: all of one value, or a random mix
@@ -417,6 +666,12 @@ module tb_pnp_ktx;
   task automatic plan_random(int count);
     for (int n = 0; n < count; n++) begin
       mode_e mode;
+      if (sparse_mix) begin
+        if ($urandom_range(3) == 0) begin
+          plan_sparse_random();
+          continue;
+        end
+      end
       mode = random_mode();
       if ((mode == MODE_WINO2) && ($urandom_range(1) == 0)) begin
         plan_phases(1 + $urandom_range(2));
@@ -467,6 +722,8 @@ module tb_pnp_ktx;
       c.pass.sum_last = case_mem[at+6][1];
       c.pass.stride2 = case_mem[at+6][2];
       c.pass.fp16 = 1'b1;
+      c.pass.sparse = 1'b0;
+      c.pass.pair_mask = '0;
       c.pass.fp_index = n;
       c.groups = case_mem[at+7];
       c.first = at + 8;
@@ -495,6 +752,9 @@ module tb_pnp_ktx;
       p.buffer = next_buffer;
       if (p.sum_last) next_buffer = !next_buffer;
       todo.push_back(p);
+      if (with_int8 && sparse_mix && p.sum_last) begin
+        if ($urandom_range(3) == 0) plan_sparse_random();
+      end
       if (with_int8 && p.sum_last && ($urandom_range(3) == 0)) begin
         mode_e int8_mode;
         int8_mode = random_mode();
@@ -542,6 +802,8 @@ module tb_pnp_ktx;
     kreq.word = 12'(todo[0].word);
     kreq.tap = 4'(todo[0].tap);
     kreq.in_mask = todo[0].in_mask;
+    kreq.pair_mask = todo[0].pair_mask;
+    kreq.sparse = todo[0].sparse;
     kreq.sum_clear = todo[0].sum_clear;
     kreq.sum_last = todo[0].sum_last;
     kreq.buffer = todo[0].buffer;
@@ -642,7 +904,7 @@ module tb_pnp_ktx;
             fail($sformatf(
                  "%s%s set group %0d weight [%0d][%0d] is %h, expected %h",
                  e.fp16 ? "FP16 " : "",
-                 e.mode.name(),
+                 e.sparse ? "sparse" : e.mode.name(),
                  grp,
                  o,
                  i,
@@ -651,12 +913,31 @@ module tb_pnp_ktx;
                  ));
             return;
           end
+          if (shadow_sel[grp][o][i] != e.sel[grp][o][i]) begin
+            fail($sformatf(
+                 "%s set group %0d select [%0d][%0d] is %0d, expected %0d",
+                 e.sparse ? "sparse" : e.mode.name(),
+                 grp,
+                 o,
+                 i,
+                 shadow_sel[grp][o][i],
+                 e.sel[grp][o][i]
+                 ));
+            return;
+          end
         end
       end
     end
     sets_checked++;
     last_set_fp16 = e.fp16;
-    if (e.stride2) begin
+    if (e.sparse != last_set_sparse) sparse_switches++;
+    last_set_sparse = e.sparse;
+    if (e.sparse) begin
+      sparse_sets++;
+      sparse_sel_zeroed += e.zeroed;
+      sparse_low_seen += e.low;
+      sparse_high_seen += e.high;
+    end else if (e.stride2) begin
       if (e.fp16) fp_phase_sets++;
       else phase_sets++;
     end else if (e.fp16) begin
@@ -682,16 +963,23 @@ module tb_pnp_ktx;
       if (!acc_open) fail("pass without an open accumulation");
       add_pass_sums(p);
       if (p.stride2) phase_count[p.round]++;
+      if (p.sparse) begin
+        if (p.pair_mask == '0) sparse_odd_last++;
+        else if (p.pair_mask != '1) sparse_pair_off++;
+        if (p.in_mask != '1) sparse_block_off++;
+      end
       if (p.sum_last) begin
         sums_s s;
         for (int o = 0; o < LANES; o++) s.s[o] = acc_sum[o];
         s.buffer = p.buffer;
+        s.sparse = p.sparse;
         exp_sums.push_back(s);
         if (p.stride2) phase_sums++;
         acc_open = 1'b0;
       end
       passes_accepted++;
       last_progress = cycle;
+      last_accept_cycle = cycle;
       kreq_taken = 1'b1;
     end
 
@@ -699,6 +987,9 @@ module tb_pnp_ktx;
     if (wset_valid) begin
       if (kset_full && !swapped) begin
         fail("shadow written while full");
+      end
+      if ((exp_sets.size() != 0) && exp_sets[0].sparse && wset_all) begin
+        fail("sparse set written to every group at once");
       end
       /*verilator unroll_disable*/
       for (int grp = 0; grp < GROUPS; grp++) begin
@@ -708,6 +999,7 @@ module tb_pnp_ktx;
           for (int o = 0; o < LANES; o++) begin
             for (int i = 0; i < LANES; i++) begin
               shadow[grp][o][i] = int'(wset_data[o][i]);
+              shadow_sel[grp][o][i] = wset_sel[o][i];
             end
           end
         end
@@ -729,6 +1021,7 @@ module tb_pnp_ktx;
           end
         end
         sums_checked++;
+        if (e.sparse) sparse_sums++;
         last_progress = cycle;
       end
     end
@@ -745,6 +1038,7 @@ module tb_pnp_ktx;
         set_gap_count++;
       end
       full_cycle = cycle;
+      accept_to_full = cycle - last_accept_cycle;
       check_shadow();
       shadow_taken = 1'b1;
       full_seen_cycle = cycle;
@@ -753,7 +1047,7 @@ module tb_pnp_ktx;
         took = cycle - swap_cycle;
         if ((phase == PHASE_THROUGHPUT) && (sets_checked - tp_start_sets > 2)) begin
           int budget;
-          budget = last_set_fp16 ? FP_BUDGET : SET_BUDGET;
+          budget = last_set_fp16 ? FP_BUDGET : last_set_sparse ? SPARSE_BUDGET : SET_BUDGET;
           budget_samples++;
           if (took > budget_worst) budget_worst = took;
           if (took > budget) begin
@@ -762,6 +1056,7 @@ module tb_pnp_ktx;
         end
       end
       swap_wait = (swap_delay_max == 0) ? 0 : $urandom_range(swap_delay_max);
+      if (swap_delay_fixed >= 0) swap_wait = swap_delay_fixed;
       last_progress = cycle;
     end
 
@@ -948,6 +1243,193 @@ module tb_pnp_ktx;
     end
   endtask
 
+  // Pack the sets of one output block at consecutive sets from word, then queue them
+  task automatic plan_packed(int pairs, int half, int word, sel_kind_e sel_kind,
+                             value_kind_e value_kind, logic [LANES-1:0] last_mask,
+                             logic [LANES-1:0] last_pair_mask);
+    for (int j = 0; j < pairs; j++) begin
+      sel_kind_e kind;
+      kind = sel_kind;
+
+      // Keep the selects of a lone last block clear, as the layout asks, unless all are set
+      if ((j == pairs - 1) && (last_pair_mask == '0) && (sel_kind == SEL_RANDOM)) kind = SEL_CLEAR;
+      pack_sparse(half, (word + SPARSE_WORDS * j) % WBUF_HALF_WORDS, kind, value_kind);
+    end
+    plan_sparse(pairs, word, half, last_mask, last_pair_mask);
+  endtask
+
+  // One sparse or dense F(2x2) set into an empty shadow set: acceptance to full
+  task automatic measure_first(bit sparse, output int took);
+    phase = PHASE_RANDOM;
+    ready_prob = 100;
+    gap_prob = 0;
+    swap_delay_max = 0;
+    while (kset_full || shadow_taken || !idle) step();
+    if (sparse) plan_sparse(1);
+    else plan_accumulation(MODE_WINO2, 1);
+    run_until_drained(2000);
+    took = accept_to_full;
+  endtask
+
+  // Back-to-back sparse sets with the swap a fixed delay after each full set
+  task automatic measure_sparse(int delay);
+    int start;
+    int sets;
+    int average;
+    phase = PHASE_THROUGHPUT;
+    ready_prob = 100;
+    gap_prob = 0;
+    swap_delay_max = 0;
+    swap_delay_fixed = delay;
+    budget_samples = 0;
+    budget_worst = 0;
+    set_gap_sum = 0;
+    set_gap_count = 0;
+    full_cycle = -1;
+    measure_gaps = 1'b1;
+    tp_start_sets = sets_checked;
+    start = cycle;
+    for (int n = 0; n < 30; n++) plan_sparse(1 + $urandom_range(7));
+    run_until_drained(40000);
+    measure_gaps = 1'b0;
+    swap_delay_fixed = -1;
+    sets = sets_checked - tp_start_sets;
+    average = set_gap_count ? (10 * set_gap_sum / set_gap_count) : 0;
+    $display(
+        "cycle %0d: sparse, swap %0d cycles after full: %0d sets in %0d cycles, %0d.%0d cycles per set, worst swap to full %0d over %0d sets",
+        cycle, delay, sets, cycle - start, average / 10, average % 10, budget_worst,
+        budget_samples);
+    if (budget_samples < 100) fail("too few sparse budget samples");
+  endtask
+
+  task automatic run_sparse();
+    int first_sparse;
+    int first_dense;
+    sparse_mix = 1'b1;
+
+    // Packed sets: every select pattern with every value pattern and the masks of four
+    // channel counts (whole blocks, a partial second block, a lone partial or whole block)
+    phase = PHASE_RANDOM;
+    $display("ktx test: packed sparse sets, every select and value pattern");
+    ready_prob = 60;
+    gap_prob = 30;
+    swap_delay_max = 20;
+    for (int sel = 0; sel < 3; sel++) begin
+      for (int value = 0; value < 4; value++) begin
+        logic [LANES-1:0] partial;
+        int pairs;
+        int half;
+        int word;
+        pairs   = 1 + $urandom_range(3);
+        half    = $urandom_range(1);
+        word    = $urandom_range(WBUF_HALF_WORDS - 1);
+        partial = 8'hFF >> (1 + $urandom_range(6));
+        case ((sel + value) % 4)
+          0: plan_packed(pairs, half, word, sel_kind_e'(sel), value_kind_e'(value), 8'hFF, 8'hFF);
+          1: plan_packed(pairs, half, word, sel_kind_e'(sel), value_kind_e'(value), 8'hFF, partial);
+          2: plan_packed(pairs, half, word, sel_kind_e'(sel), value_kind_e'(value), partial, 8'h00);
+          default:
+          plan_packed(pairs, half, word, sel_kind_e'(sel), value_kind_e'(value), 8'hFF, 8'h00);
+        endcase
+        run_until_drained(20000);
+      end
+    end
+
+    // Long weight sums: eight pairs at the extreme values, one output block wrapping the half
+    $display("cycle %0d: weight sums over eight sparse requests", cycle);
+    plan_packed(8, 0, WBUF_HALF_WORDS - 30, SEL_CLEAR, VALUE_LOW, 8'hFF, 8'hFF);
+    run_until_drained(20000);
+    plan_packed(8, 1, $urandom_range(WBUF_HALF_WORDS - 1), SEL_SET, VALUE_HIGH, 8'hFF, 8'hFF);
+    run_until_drained(20000);
+    plan_packed(7, 1, $urandom_range(WBUF_HALF_WORDS - 1), SEL_RANDOM, VALUE_EXTREME, 8'hFF, 8'h1F);
+    plan_packed(5, 0, $urandom_range(WBUF_HALF_WORDS - 1), SEL_RANDOM, VALUE_RANDOM, 8'h07, 8'h00);
+    run_until_drained(20000);
+
+    // Sparse requests among dense INT8 and stride-2 ones, with delays and back-pressure
+    $display("cycle %0d: sparse passes among every INT8 mode", cycle);
+    plan_random(60);
+    run_until_drained(60000);
+
+    // Hold the sums while sparse and dense sets keep loading
+    $display("cycle %0d: sums held back while sparse sets keep loading", cycle);
+    ready_prob = 0;
+    swap_delay_max = 3;
+    plan_sparse(2);
+    plan_accumulation(MODE_WINO2, 1);
+    plan_sparse(1, -1, -1, 8'hFF, 8'h00);
+    plan_sparse(3);
+    plan_phases(1);
+    plan_sparse(2, -1, -1, 8'h3F, 8'h00);
+    plan_accumulation(MODE_CONV1, 2);
+    plan_sparse(4);
+    for (int n = 0; n < 600; n++) step();
+    ready_prob = 60;
+    swap_delay_max = 20;
+    run_until_drained(20000);
+
+    // Clear in the middle of sparse sets, then reset in the middle of them
+    $display("cycle %0d: clear in the middle of sparse sets", cycle);
+    for (int n = 0; n < 6; n++) plan_sparse_random();
+    for (int n = 0; n < 30 + $urandom_range(120); n++) step();
+    do_clear = 1'b1;
+    forget_all(1'b1);
+    step();
+    plan_random(10);
+    run_until_drained(20000);
+    $display("cycle %0d: reset in sparse traffic", cycle);
+    for (int n = 0; n < 6; n++) plan_sparse_random();
+    for (int n = 0; n < 30 + $urandom_range(120); n++) step();
+    hold_reset = 1'b1;
+    forget_all();
+    repeat (1 + $urandom_range(3)) step();
+    hold_reset = 1'b0;
+    plan_random(10);
+    run_until_drained(20000);
+
+    // Acceptance to full into an empty shadow set
+    measure_first(1'b1, first_sparse);
+    measure_first(1'b0, first_dense);
+    $display(
+        "cycle %0d: acceptance to full, one set into an empty shadow set: sparse %0d cycles, dense F(2x2) %0d cycles",
+        cycle, first_sparse, first_dense);
+
+    // Swap to full with the requests waiting
+    measure_sparse(0);
+    measure_sparse(9);
+
+    for (int n = 0; n < 20; n++) step();
+    $display("ktx test: %0d passes, %0d sets and %0d sums checked", passes_accepted, sets_checked,
+             sums_checked);
+    $display(
+        "ktx test: %0d sparse sets and %0d sparse sums checked, %0d switches between sparse and dense sets",
+        sparse_sets, sparse_sums, sparse_switches);
+    $display(
+        "ktx test: %0d sets packed (selects clear %0d, set %0d, random %0d), %0d entries at -2048, %0d at 2047, %0d zeroed outside the channels",
+        sparse_packed, sparse_sel_count[SEL_CLEAR], sparse_sel_count[SEL_SET],
+        sparse_sel_count[SEL_RANDOM], sparse_low_seen, sparse_high_seen, sparse_sel_zeroed);
+    $display(
+        "ktx test: sparse requests with lanes off in block 2j %0d, in block 2j+1 %0d, with no block 2j+1 %0d",
+        sparse_block_off, sparse_pair_off, sparse_odd_last);
+    $display(
+        "ktx test: dense sets by mode: direct %0d, F(2x2) %0d, depthwise %0d, 1x1 %0d, matmul %0d, stride-2 %0d",
+        mode_count[MODE_DIRECT], mode_count[MODE_WINO2], mode_count[MODE_DW],
+        mode_count[MODE_CONV1], mode_count[MODE_MATMUL], phase_sets);
+    if ((sparse_sets < 200) || (sparse_sums < 40) || (sparse_switches < 20)) begin
+      fail("too few sparse sets, sums or switches between sparse and dense sets");
+    end
+    if ((sparse_sel_count[SEL_CLEAR] == 0) || (sparse_sel_count[SEL_SET] == 0) ||
+        (sparse_sel_count[SEL_RANDOM] == 0) || (sparse_low_seen == 0) || (sparse_high_seen == 0) ||
+        (sparse_sel_zeroed == 0)) begin
+      fail("a select pattern, an extreme value or a zeroed entry was not checked");
+    end
+    if ((sparse_block_off == 0) || (sparse_pair_off == 0) || (sparse_odd_last == 0)) begin
+      fail("a mask case was not run");
+    end
+    if ((mode_count[MODE_DIRECT] < 5) || (mode_count[MODE_WINO2] < 5) || (phase_sets < 8)) begin
+      fail("too few dense sets among the sparse ones");
+    end
+  endtask
+
   initial begin
     forever #(HALF_PERIOD) clk = ~clk;
   end
@@ -990,6 +1472,22 @@ module tb_pnp_ktx;
     full_cycle = -1;
     measure_gaps = 1'b0;
     last_set_fp16 = 1'b0;
+    last_set_sparse = 1'b0;
+    swap_delay_fixed = -1;
+    sparse_sets = 0;
+    sparse_sums = 0;
+    for (int k = 0; k < 3; k++) sparse_sel_count[k] = 0;
+    sparse_low_seen = 0;
+    sparse_high_seen = 0;
+    sparse_sel_zeroed = 0;
+    sparse_pair_off = 0;
+    sparse_block_off = 0;
+    sparse_odd_last = 0;
+    sparse_packed = 0;
+    sparse_switches = 0;
+    last_accept_cycle = 0;
+    accept_to_full = 0;
+    sparse_mix = $test$plusargs("sparse_mix");
     for (int a = 0; a < WBUF_WORDS; a++) begin
       for (int b = 0; b < WBUF_WW / 32; b++) wbuf[a][b*32+:32] = $urandom();
     end
@@ -1012,8 +1510,24 @@ module tb_pnp_ktx;
     repeat (4) step();
     hold_reset = 1'b0;
 
+    if ($test$plusargs("sparse_run")) begin
+      run_sparse();
+      if (idle !== 1'b1) fail("unit not idle at the end");
+      if (errors == 0) begin
+        $display("TEST PASSED");
+      end else begin
+        $display("TEST FAILED: %0d errors", errors);
+      end
+      $finish;
+    end
+
     if ($value$plusargs("fp_seed=%d", fp_seed)) begin
       run_fp();
+      if (sparse_mix && (sparse_sets < 10)) fail("too few sparse sets among the FP16 ones");
+      if (sparse_mix) begin
+        $display("ktx test: %0d sparse sets and %0d sparse sums among the FP16 sets", sparse_sets,
+                 sparse_sums);
+      end
       if (idle !== 1'b1) fail("unit not idle at the end");
       if (errors == 0) begin
         $display("TEST PASSED");
