@@ -50,6 +50,7 @@ module pnp_ktx_set
   localparam int PHASE_MAX = 512;
 
   typedef logic [GROUP_W-1:0] group_t;
+  typedef logic [$clog2(SET_BYTES*8)-1:0] set_bit_t;
 
   logic winograd;
   logic pass_last_group;
@@ -205,8 +206,8 @@ module pnp_ktx_set
         select = 1'b0;
         value  = '0;
         for (int p = 0; p < GROUPS; p++) begin
-          int first;
-          first = (SEL_BYTES + p * POS_BYTES) * 8 + entry * SPARSE_VALUE_W;
+          set_bit_t first;
+          first = set_bit_t'((SEL_BYTES + p * POS_BYTES) * 8 + entry * SPARSE_VALUE_W);
           if (group_r == group_t'(p)) begin
             select = sparse_set[p*LANES*LANES+entry];
             value  = sparse_set[first+:SPARSE_VALUE_W];
