@@ -8,8 +8,10 @@ module pnp_mac_group
     input logic i_load,
     input logic i_swap,
     input opnd_t [LANES-1:0] i_data,
+    input elem_t [LANES-1:0] i_pair,
     input logic i_wset_write,
     input wset_t i_wset_data,
+    input wsel_t i_wset_select,
     input logic i_mul_en,
     input logic i_sum_en,
     input logic i_fp16,
@@ -45,14 +47,16 @@ module pnp_mac_group
 
   wset_t shadow_r;
   wset_t active_r;
-  logic [LANES-1:0][ELEM_W-1:0] low_r;
-  logic [LANES-1:0][ELEM_W-1:0] high_r;
+  wsel_t shadow_select_r;
+  wsel_t active_select_r;
+  wsel_t step_select;
+  logic [LANES-1:0][LANES-1:0][ELEM_W-1:0] operand;
+  logic [LANES-1:0][LANES-1:0][ELEM_W-1:0] operand_r;
   logic [LANES-1:0][8:0] head_r;
   logic [LANES-1:0][SELECTS-1:0] select_r;
   logic diagonal_r;
   logic [SIG_W-1:0] w_sig[LANES][LANES];
   logic [WREG_W-1:0] cell_weight[LANES][LANES];
-  logic [ELEM_W-1:0] cell_data[LANES][LANES];
   logic [PROD_W-1:0] product[LANES][LANES];
   logic signed [TREE_W-1:0] tree_sum[LANES];
 
@@ -109,6 +113,7 @@ module pnp_mac_group
   always_ff @(posedge i_clk) begin
     if (i_wset_write) begin
       shadow_r <= i_wset_data;
+      shadow_select_r <= i_wset_select;
     end
   end
 
@@ -116,15 +121,34 @@ module pnp_mac_group
   always_ff @(posedge i_clk) begin
     if (i_swap) begin
       active_r <= shadow_r;
+      active_select_r <= shadow_select_r;
     end
   end
 
-  // Split inputs into operand pieces
+  // Pick each cell's operand
+  // The select picks block 2j or 2j+1 ahead of the operand register, which keeps the
+  // multiplexer off the multiplier's path. A swapping step takes the shadow selects, because
+  // they become active at the same edge. FP16 pieces 2 and 3 take the input's high half.
+  always_comb begin
+    for (int o = 0; o < LANES; o++) begin
+      for (int i = 0; i < LANES; i++) begin
+        step_select[o][i] = ~i_fp16 & (i_swap ? shadow_select_r[o][i] : active_select_r[o][i]);
+        if (step_select[o][i]) begin
+          operand[o][i] = i_pair[i];
+        end else if (i_fp16 && (o / 2) % 2 == 1) begin
+          operand[o][i] = {i_data[i][30:23] != 8'd0, i_data[i][22:ELEM_W]};
+        end else begin
+          operand[o][i] = i_data[i][ELEM_W-1:0];
+        end
+      end
+    end
+  end
+
+  // Register the operands
   always_ff @(posedge i_clk) begin
     if (i_load) begin
+      operand_r <= operand;
       for (int i = 0; i < LANES; i++) begin
-        low_r[i] <= i_data[i][ELEM_W-1:0];
-        high_r[i] <= i_fp16 ? {i_data[i][30:23] != 8'd0, i_data[i][22:ELEM_W]} : i_data[i][ELEM_W-1:0];
         head_r[i] <= i_data[i][31:23];
       end
     end
@@ -150,9 +174,10 @@ module pnp_mac_group
   end
 
   // Decode the inputs
+  // Cells 0 and 2 of each lane hold the low and high halves of its FP16 significand.
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      v_sig[i]   = {high_r[i], low_r[i]};
+      v_sig[i]   = {operand_r[2][i], operand_r[0][i]};
       v_sign[i]  = head_r[i][8];
       v_zero[i]  = head_r[i][7:0] == 8'd0 && v_sig[i][22:0] == '0;
       v_inf[i]   = head_r[i][7:0] == 8'hFF && v_sig[i][22:0] == '0;
@@ -183,7 +208,7 @@ module pnp_mac_group
 
   // Route weights to the cells
   // In cycle k of an FP16 step, cell (o, i) multiplies piece o mod 4 of channel 2k + o / 4.
-  // Odd pieces take the weight's high half, and pieces 2 and 3 the input's high half.
+  // Odd pieces take the weight's high half.
   always_comb begin
     for (int o = 0; o < LANES; o++) begin
       for (int i = 0; i < LANES; i++) begin
@@ -200,7 +225,6 @@ module pnp_mac_group
             cell_weight[o][i] |= select_r[i][k+1] ? w_sig[CHANNELS*k+o/PIECES][i][WREG_W-1:0] : '0;
           end
         end
-        cell_data[o][i] = ((o / 2) % 2 == 1) ? high_r[i] : low_r[i];
       end
     end
   end
@@ -213,7 +237,7 @@ module pnp_mac_group
           .i_en(i_mul_en | i_fp_mul_en),
           .i_unsigned(~select_r[i][0]),
           .i_weight(cell_weight[o][i]),
-          .i_data(cell_data[o][i]),
+          .i_data(operand_r[o][i]),
           .o_product(product[o][i])
       );
     end
@@ -443,6 +467,22 @@ module pnp_mac_group
   endproperty
   a_active_holds :
   assert property (p_active_holds);
+
+  property p_swap_takes_selects;
+    @(posedge i_clk) disable iff (!i_rst_n) i_swap |=> active_select_r == $past(
+        shadow_select_r
+    );
+  endproperty
+  a_swap_takes_selects :
+  assert property (p_swap_takes_selects);
+
+  property p_selects_hold;
+    @(posedge i_clk) disable iff (!i_rst_n) !i_swap |=> $stable(
+        active_select_r
+    );
+  endproperty
+  a_selects_hold :
+  assert property (p_selects_hold);
 
   // Check formats never mix
   property p_one_format_in_cells;

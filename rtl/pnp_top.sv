@@ -138,10 +138,7 @@ module pnp_top
   logic itx_v_valid;
   step_t itx_v_step;
   vin_t itx_v_data;
-  // Waive the unused pair until the array takes it
-  /* verilator lint_off UNUSEDSIGNAL */
   vpair_t itx_v_pair;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic itx_retire_valid;
   logic itx_retire_task_last;
   logic itx_idle;
@@ -153,9 +150,7 @@ module pnp_top
   logic [3:0] ktx_wset_group;
   logic ktx_wset_all;
   wset_t ktx_wset_data;
-  /* verilator lint_off UNUSEDSIGNAL */
   wsel_t ktx_wset_sel;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic ktx_wsum_valid;
   logic ktx_wsum_buf;
   wsums_t ktx_wsum;
@@ -489,10 +484,12 @@ module pnp_top
       .i_v_valid(itx_v_valid),
       .i_v_step(itx_v_step),
       .i_v_data(itx_v_data),
+      .i_v_pair(itx_v_pair),
       .i_wset_valid(ktx_wset_valid),
       .i_wset_group(ktx_wset_group),
       .i_wset_all(ktx_wset_all),
       .i_wset_data(ktx_wset_data),
+      .i_wset_sel(ktx_wset_sel),
       .o_swapped(mac_swapped),
       .o_p_valid(mac_p_valid),
       .o_p_step(mac_p_step),
