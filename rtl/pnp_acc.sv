@@ -263,6 +263,8 @@ module pnp_acc
         start_form = FORM_LINE;
       end else if (jobq_r[jobq_start_r].stride2) begin
         start_form = FORM_S2;
+      end else if (jobq_r[jobq_start_r].sparse) begin
+        start_form = FORM_SPARSE;
       end else begin
         start_form = FORM_QUAD;
       end
@@ -377,7 +379,8 @@ module pnp_acc
 
   // Route the head row by format
   // One transform drains before the other starts.
-  assign head_int = (rowq_count_r != '0) && (rowq_head.form inside {FORM_LINE, FORM_QUAD, FORM_S2});
+  assign head_int = (rowq_count_r != '0) &&
+      (rowq_head.form inside {FORM_LINE, FORM_QUAD, FORM_S2, FORM_SPARSE});
   assign head_fp = (rowq_count_r != '0) && !head_int;
   assign fpx_valid = head_fp & ~intx_busy &
       ((rowq_head.form != FORM_FP_F4) || (rowq_count_r >= (ROWQ_AW + 1)'(3)));

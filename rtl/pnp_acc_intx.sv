@@ -31,6 +31,13 @@ module pnp_acc_intx
   typedef logic signed [XF_W-1:0] xf_t;
   typedef xf_t [2*DRAIN_PX-1:0][LANES-1:0] xf_row_t;
 
+  // Clamp to the signed 36-bit range
+  function automatic acc_t saturate(input xf_t value);
+    if (!value[XF_W-1] && value[XF_W-2:ACC_W-1] != '0) return {1'b0, {(ACC_W - 1) {1'b1}}};
+    if (value[XF_W-1] && value[XF_W-2:ACC_W-1] != '1) return {1'b1, {(ACC_W - 1) {1'b0}}};
+    return value[ACC_W-1:0];
+  endfunction
+
   logic [BEAT_AW-1:0] beat_r;
   logic [S2_ROWS-1:0] s2_row_r;
   logic head_quad;
@@ -41,6 +48,7 @@ module pnp_acc_intx
   logic [OX_W-1:0] x1_x_r;
   logic [OY_W-1:0] x1_y_r;
   logic x1_quad_r;
+  logic x1_sparse_r;
   logic x1_s2_r;
   logic x1_line_r;
   logic x1_first_r;
@@ -67,7 +75,7 @@ module pnp_acc_intx
   // at row 0, whose sums M0+M1+M2 also start the F(2x2) column pass.
   // The stride-2 sums T0..T3 are placed as T0, T1, T2, 0 and T1, T2, T3, so that the F(2x2)
   // row pass of stage two, the unit's longest path, gives the three pixels unchanged.
-  assign head_quad = i_head.form == FORM_QUAD;
+  assign head_quad = i_head.form inside {FORM_QUAD, FORM_SPARSE};
   assign head_s2 = i_head.form == FORM_S2;
   assign x2_ready = ~x2_valid_r | i_ready;
   assign x1_ready = ~x1_valid_r | x2_ready;
@@ -155,6 +163,7 @@ module pnp_acc_intx
       x1_x_r <= i_head.ox + OX_W'((head_quad || head_s2) ? 0 : DRAIN_PX * beat_r);
       x1_y_r <= i_head.oy + OY_W'(head_s2 ? beat_r : 0);
       x1_quad_r <= head_quad;
+      x1_sparse_r <= i_head.form == FORM_SPARSE;
       x1_s2_r <= head_s2;
       x1_line_r <= !head_quad && !head_s2;
       x1_first_r <= i_head.first & (head_quad | (beat_r == '0));
@@ -164,14 +173,15 @@ module pnp_acc_intx
   end
 
   // Row pass, divide by 4
+  // Sparse weights carry no factor of four, so their sums keep it and clamp to 36 bits.
   always_comb begin
     logic signed [XF_W-1:0] y;
     for (int r = 0; r < 2; r++) begin
       for (int l = 0; l < LANES; l++) begin
         y = x1_data_r[4*r][l] + x1_data_r[4*r+1][l] + x1_data_r[4*r+2][l];
-        x2_data[2*r][l] = ACC_W'(y >>> 2);
+        x2_data[2*r][l] = x1_sparse_r ? saturate(y) : ACC_W'(y >>> 2);
         y = x1_data_r[4*r+1][l] - x1_data_r[4*r+2][l] - x1_data_r[4*r+3][l];
-        x2_data[2*r+1][l] = ACC_W'(y >>> 2);
+        x2_data[2*r+1][l] = x1_sparse_r ? saturate(y) : ACC_W'(y >>> 2);
       end
     end
 
@@ -236,7 +246,7 @@ module pnp_acc_intx
   // Check INT8 forms only
   property p_int_form;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    i_valid |-> i_head.form inside {FORM_LINE, FORM_QUAD, FORM_S2};
+    i_valid |-> i_head.form inside {FORM_LINE, FORM_QUAD, FORM_S2, FORM_SPARSE};
   endproperty
   a_int_form :
   assert property (p_int_form);

@@ -29,7 +29,8 @@ package pnp_acc_pkg;
     FORM_FP_F2   = 3'd3,
     FORM_FP_F4   = 3'd4,
     FORM_S2      = 3'd5,
-    FORM_FP_S2   = 3'd6
+    FORM_FP_S2   = 3'd6,
+    FORM_SPARSE  = 3'd7
   } form_e;
 
   // Drained row
