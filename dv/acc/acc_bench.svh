@@ -90,6 +90,7 @@ function automatic job_t random_job(logic buffer, mode_e mode, logic fp16, logic
   j.mode = mode;
   j.fp16 = fp16;
   j.stride2 = stride2;
+  j.sparse = 1'b0;
   j.tiles = 7'(tiles);
   return j;
 endfunction

@@ -6,6 +6,11 @@ module tb_pnp_acc;
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam longint ACC_MOD = 64'sd1 <<< ACC_W;
   localparam longint XF_MOD = 64'sd1 <<< (ACC_W + 2);
+  localparam longint SAT_MAX = (64'sd1 <<< (ACC_W - 1)) - 1;
+  localparam longint SAT_MIN = -(64'sd1 <<< (ACC_W - 1));
+
+  // A sparse layer's sums stay within this bound
+  localparam longint SPARSE_BOUND = 64'sd1 <<< 32;
 
   typedef struct {
     acc_t [DRAIN_PX-1:0][LANES-1:0] data;
@@ -15,11 +20,15 @@ module tb_pnp_acc;
     logic first;
     logic last;
     job_t job;
+    int clamps;
   } beat_t;
 
   int accs;
   int clear_every;
   int s2_pct;
+  int sparse_pct;
+  int sparse_jobs = 0;
+  int clamped = 0;
   longint job_start_cycle = 0;
   longint job_cycles = 0;
   bit present_next = 1'b0;
@@ -51,7 +60,14 @@ module tb_pnp_acc;
     return s;
   endfunction
 
-  // Output transform of the reference: Y = A^T M A, wrapped to 38 bits, divided by 4
+  function automatic longint saturate36(longint value);
+    if (value > SAT_MAX) return SAT_MAX;
+    if (value < SAT_MIN) return SAT_MIN;
+    return value;
+  endfunction
+
+  // Output transform of the reference: Y = A^T M A, wrapped to 38 bits, divided by 4.
+  // A sparse job keeps the factor of four and clamps Y to 36 bits.
   function automatic void push_expected(logic b, job_t j);
     int at[2][4] = '{'{1, 1, 1, 0}, '{0, 1, -1, -1}};
     int at_s2[3][4] = '{'{1, 1, 1, 0}, '{0, 1, -1, 0}, '{0, 1, 1, 1}};
@@ -63,6 +79,7 @@ module tb_pnp_acc;
         // Stride 2: three row beats of three pixels, pixel 3 zero
         for (int r = 0; r < 3; r++) begin
           beat.quad = 1'b0;
+          beat.clamps = 0;
           beat.x = model_ox[b][row];
           beat.y = model_oy[b][row] + 11'(r);
           beat.first = row == 0 && r == 0;
@@ -95,6 +112,7 @@ module tb_pnp_acc;
         beat.first = row == 0;
         beat.last = row == j.tiles - 1;
         beat.job = j;
+        beat.clamps = 0;
         for (int l = 0; l < LANES; l++) begin
           for (int i = 0; i < 4; i++) begin
             for (int c = 0; c < 4; c++) begin
@@ -109,7 +127,12 @@ module tb_pnp_acc;
                   y += at[r][i] * m[i][c] * at[s][c];
                 end
               end
-              y = wrap(y, XF_MOD) >>> 2;
+              if (j.sparse) begin
+                if (y != saturate36(y)) beat.clamps++;
+                y = saturate36(y);
+              end else begin
+                y = wrap(y, XF_MOD) >>> 2;
+              end
               beat.data[2*r+s][l] = ACC_W'(y);
             end
           end
@@ -118,6 +141,7 @@ module tb_pnp_acc;
       end else begin
         for (int k = 0; k < 4; k++) begin
           beat.quad = 1'b0;
+          beat.clamps = 0;
           beat.x = model_ox[b][row] + 13'(4 * k);
           beat.y = model_oy[b][row];
           beat.first = row == 0 && k == 0;
@@ -152,11 +176,32 @@ module tb_pnp_acc;
     last_touch[b][r] = steps_queued;
   endfunction
 
+  // Partial sum of a sparse job: within a share of the bound, or at its end with the sign
+  // that pushes the chosen pixel of the row and lane outwards
+  function automatic psum_t sparse_psum(int g, int pixel, int sign, longint share);
+    int at[2][4] = '{'{1, 1, 1, 0}, '{0, 1, -1, -1}};
+    int coef;
+    longint top;
+    longint value;
+    top  = share > longint'(32'h7fff_ffff) ? longint'(32'h7fff_ffff) : share;
+    coef = at[pixel/2][g/4] * at[pixel%2][g%4];
+    if (sign != 0 && coef != 0) begin
+      value = (sign * coef > 0) ? top : -top;
+    end else begin
+      value = longint'($urandom_range(32'(2 * top), 0)) - top;
+      if ($urandom_range(7) == 0) value = $urandom_range(1) ? top : -top;
+    end
+    return psum_t'(value);
+  endfunction
+
   // One accumulation: passes over a batch of rows, write then add
   task automatic run_accumulation(int n);
     logic b;
     mode_e mode;
     logic stride2;
+    logic sparse;
+    int push_pixel[ACC_ROWS][LANES];
+    int push_sign[ACC_ROWS][LANES];
     int tiles;
     int passes;
     int order[$];
@@ -184,6 +229,14 @@ module tb_pnp_acc;
       stride2 = $urandom_range(1) == 1 || mode == MODE_WINO2;
       if (mode == MODE_WINO2 && $urandom_range(3) == 0) stride2 = 1'b0;
     end
+
+    // Sparse jobs only where asked, as INT8 F(2x2) stride 1
+    sparse = 1'b0;
+    if (sparse_pct > 0 && $urandom_range(99) < sparse_pct) begin
+      mode = MODE_WINO2;
+      stride2 = 1'b0;
+      sparse = 1'b1;
+    end
     case ($urandom_range(
         3
     ))
@@ -192,6 +245,7 @@ module tb_pnp_acc;
       default: tiles = $urandom_range(1, ACC_ROWS);
     endcase
     passes = $urandom_range(1, 6);
+    if (sparse) passes = $urandom_range(2, 6);
     last_on_pad = $urandom_range(1) == 1;
     for (int r = 0; r < tiles; r++) order.push_back(r);
     order.shuffle();
@@ -200,7 +254,19 @@ module tb_pnp_acc;
     while (!buf_free[b]) @(posedge clk);
     buf_free[b] = 1'b0;
     j = random_job(b, mode, 1'b0, stride2, tiles);
+    j.sparse = sparse;
+    sparse_jobs += sparse;
     job_q.push_back(j);
+
+    // Push a quarter of the sparse rows and lanes towards the bound at one pixel
+    if (sparse) begin
+      for (int r = 0; r < tiles; r++) begin
+        for (int l = 0; l < LANES; l++) begin
+          push_pixel[r][l] = $urandom_range(3);
+          push_sign[r][l]  = ($urandom_range(3) != 0) ? 0 : ($urandom_range(1) ? 1 : -1);
+        end
+      end
+    end
     for (int r = 0; r < tiles; r++) begin
       model_ox[b][r] = 13'($urandom);
       model_oy[b][r] = 11'($urandom);
@@ -232,8 +298,13 @@ module tb_pnp_acc;
         s.acc_last = p == passes - 1 && i == rows.size() - 1 && !last_on_pad;
         for (int g = 0; g < GROUPS; g++) begin
           for (int l = 0; l < LANES; l++) begin
-            d[g][l] = psum_t'($urandom);
-            if ($urandom_range(7) == 0) d[g][l] = $urandom_range(1) ? 32'h7fff_ffff : 32'h8000_0000;
+            if (sparse) begin
+              d[g][l] = sparse_psum(g, push_pixel[r][l], push_sign[r][l], SPARSE_BOUND / passes);
+            end else begin
+              d[g][l] = psum_t'($urandom);
+              if ($urandom_range(7) == 0)
+                d[g][l] = $urandom_range(1) ? 32'h7fff_ffff : 32'h8000_0000;
+            end
             if (!reached[r]) model_acc[b][r][g][l] = longint'(d[g][l]);
             else model_acc[b][r][g][l] = wrap(model_acc[b][r][g][l] + longint'(d[g][l]), ACC_MOD);
           end
@@ -285,6 +356,7 @@ module tb_pnp_acc;
       errors++;
     end else begin
       e = expect_q.pop_front();
+      clamped += e.clamps;
       if (drain.data !== e.data || drain.x !== e.x || drain.y !== e.y || drain.quad !== e.quad ||
           drain.first !== e.first || drain.last !== e.last || drain.job !== e.job) begin
         errors++;
@@ -346,9 +418,10 @@ module tb_pnp_acc;
     if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 10;
     if (!$value$plusargs("clear_every=%d", clear_every)) clear_every = 0;
     if (!$value$plusargs("s2_pct=%d", s2_pct)) s2_pct = 0;
+    if (!$value$plusargs("sparse_pct=%d", sparse_pct)) sparse_pct = 0;
     $display(
-        "accumulator test: %0d accumulations, stall %0d%%, gaps %0d%%, clear every %0d, stride-2 F(2x2) %0d%%",
-        accs, stall_pct, gap_pct, clear_every, s2_pct);
+        "accumulator test: %0d accumulations, stall %0d%%, gaps %0d%%, clear every %0d, stride-2 F(2x2) %0d%%, sparse %0d%%",
+        accs, stall_pct, gap_pct, clear_every, s2_pct, sparse_pct);
     start_traffic();
 
     for (int n = 0, k = 0; n < accs; n++, k++) begin
@@ -372,6 +445,13 @@ module tb_pnp_acc;
     // Wait for the last drain
     while (expect_q.size() > 0 || expect_drained_q.size() > 0) @(posedge clk);
     check_end();
+    if (sparse_pct > 0) begin
+      $display("%0d sparse jobs, %0d outputs clamped to 36 bits", sparse_jobs, clamped);
+      if (sparse_jobs == 0 || clamped == 0) begin
+        $display("TEST FAILED: the sparse jobs never reached the clamp");
+        errors++;
+      end
+    end
     $display("%0d beats checked, %0d drains, %0d errors", beats_seen, drained_seen, errors);
     $display("drain beats took %0d cycles from first to last beat of each job", job_cycles);
     if (errors == 0) $display("TEST PASSED");
