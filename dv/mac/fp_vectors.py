@@ -2,11 +2,13 @@
 """Write MAC array steps and their expected sums for the unit testbench.
 
 Records, one a line, numbers in hex:
-  W g w*64      shadow write of group g, weights in (o, i) order
-  A w*64        shadow write of every group
-  S f s i d v*128 e*128
-                step: f FP16, s swap, i idle, d depthwise, v the inputs and
-                e the expected sums, both group by group, lane by lane
+  W g b w*64    shadow write of group g: b the 64 select bits (bit 8*o + i),
+                weights in (o, i) order
+  A b w*64      shadow write of every group
+  S f s i d v*128 q*128 e*128
+                step: f FP16, s swap, i idle, d depthwise, v the inputs, q the
+                12-bit inputs of the pair's second block and e the expected
+                sums, all group by group, lane by lane
   C             clear the array once it is empty
   R             reset with steps in flight
 """
@@ -101,20 +103,29 @@ class Array:
         self.out = out
         self.shadow = [[0] * (LANES * LANES) for _ in range(GROUPS)]
         self.active = [[0] * (LANES * LANES) for _ in range(GROUPS)]
+        self.shadow_selects = [0] * GROUPS
+        self.active_selects = [0] * GROUPS
         self.steps = 0
 
-    def write(self, group, weights):
+    def write(self, group, weights, selects=0):
         self.shadow[group] = list(weights)
-        self.out.write("W %x %s\n" % (group, " ".join("%08x" % w for w in weights)))
+        self.shadow_selects[group] = selects
+        self.out.write("W %x %016x %s\n" % (group, selects, " ".join("%08x" % w for w in weights)))
 
-    def write_all(self, weights):
+    def write_all(self, weights, selects=0):
         for group in range(GROUPS):
             self.shadow[group] = list(weights)
-        self.out.write("A %s\n" % " ".join("%08x" % w for w in weights))
+            self.shadow_selects[group] = selects
+        self.out.write("A %016x %s\n" % (selects, " ".join("%08x" % w for w in weights)))
 
-    def step(self, fp16, swap, idle, depthwise, inputs):
+    def step(self, fp16, swap, idle, depthwise, inputs, pairs=None):
+        """A set cell (o, i) with its select bit set multiplies lane i of the
+        pair's second block, which FP16 steps never take."""
+        if pairs is None:
+            pairs = [[0] * LANES for _ in range(GROUPS)]
         if swap:
             self.active = [list(w) for w in self.shadow]
+            self.active_selects = list(self.shadow_selects)
         expected = []
         for group in range(GROUPS):
             v = inputs[group]
@@ -126,11 +137,14 @@ class Array:
                 elif fp16:
                     expected.append(fp_ref.dot(v, w, o if depthwise else None))
                 else:
-                    expected.append(fp_ref.int8_dot(v, w))
+                    picked = [pairs[group][i] if (self.active_selects[group] >> (o * LANES + i)) & 1
+                              else v[i] for i in range(LANES)]
+                    expected.append(fp_ref.int8_dot(picked, w))
         flat = [x for group in inputs for x in group]
-        self.out.write("S %d %d %d %d %s %s\n" % (
+        flat_pairs = [x & 0xFFF for group in pairs for x in group]
+        self.out.write("S %d %d %d %d %s %s %s\n" % (
             fp16, swap, idle, depthwise, " ".join("%08x" % x for x in flat),
-            " ".join("%08x" % e for e in expected)))
+            " ".join("%03x" % x for x in flat_pairs), " ".join("%08x" % e for e in expected)))
         self.steps += 1
 
     def mark(self, tag):
@@ -236,6 +250,98 @@ def run_random(array, values, steps, mixed):
             reset = True
 
 
+def sparse_weight(rng):
+    """A 12-bit Winograd-domain value, often at either end."""
+    pick = rng.randrange(8)
+    if pick == 0:
+        value = -2048
+    elif pick == 1:
+        value = 2047
+    elif pick == 2:
+        value = 0
+    else:
+        value = rng.randrange(-2048, 2048)
+    return value & 0xFFFFFFFF
+
+
+def transformed_input(rng):
+    """A 10-bit transformed input, from -512 to 510, often at either end."""
+    pick = rng.randrange(8)
+    if pick == 0:
+        value = -512
+    elif pick == 1:
+        value = 510
+    else:
+        value = rng.randrange(-512, 511)
+    return value & 0xFFFFFFFF
+
+
+def random_selects(rng):
+    pick = rng.randrange(8)
+    if pick == 0:
+        return (1 << (LANES * LANES)) - 1
+    if pick == 1:
+        return 0
+    return rng.getrandbits(LANES * LANES)
+
+
+def run_sparse(array, values, steps):
+    """Passes of sparse, dense INT8 and FP16 sets in random order. A sparse
+    pass fills all or some of the groups with new selects, so the selects
+    change at its swap, and every step drives random second-block inputs
+    that only a set select may pick."""
+    rng = values.rng
+    sent = 0
+    cleared = reset = False
+
+    # Extreme weights against extreme inputs of both blocks, so that every lane tree
+    # reaches its largest sums of either sign
+    for weight in (-2048, 2047):
+        array.write_all([weight & 0xFFFFFFFF] * (LANES * LANES), random_selects(rng))
+        for index, v in enumerate((-512, 510, -512)):
+            lanes = [[v & 0xFFFFFFFF] * LANES for _ in range(GROUPS)]
+            array.step(0, int(index == 0), 0, 0, lanes, lanes)
+            sent += 1
+
+    while sent < steps:
+        kind = rng.choice(["sparse", "sparse", "sparse", "dense", "fp16"])
+        if kind == "sparse":
+            if rng.randrange(6) == 0:
+                array.write_all([sparse_weight(rng) for _ in range(LANES * LANES)],
+                                random_selects(rng))
+            else:
+                groups = list(range(GROUPS))
+                # Groups left out keep their shadow sets, known only after a first fill
+                if sent > 0 and rng.randrange(3) == 0:
+                    groups = rng.sample(groups, rng.randrange(1, GROUPS + 1))
+                for group in groups:
+                    array.write(group, [sparse_weight(rng) for _ in range(LANES * LANES)],
+                                random_selects(rng))
+        else:
+            fill_weights(array, values, kind == "fp16")
+        for index in range(rng.randrange(1, 12)):
+            fp16 = kind == "fp16"
+            swap = index == 0
+            idle = (not swap) and rng.randrange(10) == 0
+            depthwise = fp16 and rng.randrange(6) == 0
+            pairs = [[transformed_input(rng) for _ in range(LANES)] for _ in range(GROUPS)]
+            if fp16:
+                inputs = [random_inputs(values, rng.choice(INPUT_PROFILES)) for _ in range(GROUPS)]
+            elif kind == "sparse":
+                inputs = [[transformed_input(rng) for _ in range(LANES)] for _ in range(GROUPS)]
+            else:
+                inputs = [[int8_operand(rng) for _ in range(LANES)] for _ in range(GROUPS)]
+                pairs = [[int8_operand(rng) for _ in range(LANES)] for _ in range(GROUPS)]
+            array.step(int(fp16), int(swap), int(idle), int(depthwise), inputs, pairs)
+            sent += 1
+        if not cleared and sent >= steps // 3:
+            array.mark("C")
+            cleared = True
+        if not reset and sent >= 2 * steps // 3:
+            array.mark("R")
+            reset = True
+
+
 def run_directed(array, values):
     """Hand-made cases, each a channel of its own."""
     one = f32(1.0)
@@ -330,7 +436,8 @@ def run_directed(array, values):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--test", required=True, choices=["fp_random", "fp_directed", "mixed"])
+    parser.add_argument("--test", required=True,
+                        choices=["fp_random", "fp_directed", "mixed", "sparse"])
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--steps", type=int, default=300)
     parser.add_argument("--out", required=True)
@@ -343,6 +450,8 @@ def main():
         values = Values(rng)
         if opts.test == "fp_directed":
             run_directed(array, values)
+        elif opts.test == "sparse":
+            run_sparse(array, values, opts.steps)
         else:
             run_random(array, values, opts.steps, opts.test == "mixed")
         out.write("E\n")

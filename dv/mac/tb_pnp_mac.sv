@@ -18,10 +18,12 @@ module tb_pnp_mac;
   logic v_valid;
   step_t v_step;
   vin_t v_data;
+  vpair_t v_pair;
   logic wset_valid;
   logic [3:0] wset_group;
   logic wset_all;
   wset_t wset_data;
+  wsel_t wset_sel;
   logic swapped;
   logic p_valid;
   step_t p_step;
@@ -41,22 +43,28 @@ module tb_pnp_mac;
   int errors;
   int checked;
   int swaps_seen;
+  int sparse_steps;
   int busy_cycles;
   int busy_expected;
   int busy_due[$];
   string gap_step;
   string vector_dir;
   int extra_gap_pct;
+  int sparse_pct;
   step_t last_step;
   vin_t last_data;
+  vpair_t last_pair;
   expect_t expected[$];
   wset_t model_shadow[GROUPS];
   wset_t model_active[GROUPS];
+  wsel_t model_shadow_sel[GROUPS];
+  wsel_t model_active_sel[GROUPS];
   int swap_due[$];
 
   // Accumulate test state
   logic signed [7:0] image[BLOCKS_MAX][4][16*TILES_MAX+2][LANES];
   logic signed [7:0] kernel[BLOCKS_MAX][LANES][LANES][3][3];
+  logic pair_select[BLOCKS_MAX/2][LANES][LANES];
   logic signed [ACC_W-1:0] acc[TILES_MAX][GROUPS][LANES];
 
   pnp_mac dut (
@@ -65,10 +73,12 @@ module tb_pnp_mac;
       .i_v_valid(v_valid),
       .i_v_step(v_step),
       .i_v_data(v_data),
+      .i_v_pair(v_pair),
       .i_wset_valid(wset_valid),
       .i_wset_group(wset_group),
       .i_wset_all(wset_all),
       .i_wset_data(wset_data),
+      .i_wset_sel(wset_sel),
       .o_swapped(swapped),
       .o_p_valid(p_valid),
       .o_p_step(p_step),
@@ -90,11 +100,14 @@ module tb_pnp_mac;
     $finish;
   end
 
-  function automatic psum_t reference_sum(wset_t weights, opnd_t [LANES-1:0] data, int o);
+  // A set select takes lane i of block 2j+1 in place of block 2j
+  function automatic psum_t reference_sum(wset_t weights, wsel_t selects, opnd_t [LANES-1:0] data,
+                                          elem_t [LANES-1:0] pair, int o);
     longint sum;
     sum = 0;
     for (int i = 0; i < lanes_n; i++) begin
-      sum += longint'(wreg_t'(weights[o][i][WREG_W-1:0])) * longint'(elem_t'(data[i][ELEM_W-1:0]));
+      sum += longint'(wreg_t'(weights[o][i][WREG_W-1:0])) *
+          longint'(selects[o][i] ? pair[i] : elem_t'(data[i][ELEM_W-1:0]));
     end
     return psum_t'(sum);
   endfunction
@@ -114,6 +127,15 @@ module tb_pnp_mac;
     if (pick == 0) return elem_t'(-(1 << (ELEM_W - 1)));
     if (pick == 1) return elem_t'((1 << (ELEM_W - 1)) - 1);
     return elem_t'($urandom);
+  endfunction
+
+  // Transformed input of a sparse step: 10 bits, often at its ends
+  function automatic elem_t random_v();
+    int pick;
+    pick = $urandom_range(9, 0);
+    if (pick == 0) return -elem_t'(512);
+    if (pick == 1) return elem_t'(510);
+    return elem_t'($urandom_range(1022, 0)) - elem_t'(512);
   endfunction
 
   function automatic wreg_t random_weight();
@@ -139,6 +161,7 @@ module tb_pnp_mac;
     if (gap_step == "held") begin
       v_step = last_step;
       v_data = last_data;
+      v_pair = last_pair;
     end else if (gap_step == "random") begin
       v_step = random_step();
       v_data = vin_t'({GROUPS * LANES{$urandom}});
@@ -149,8 +172,16 @@ module tb_pnp_mac;
     end
     wset_valid = 1'b0;
     wset_group = 4'($urandom);
-    wset_all = 1'($urandom_range(1, 0));
-    wset_data = wset_t'({LANES * LANES{$urandom}});
+    wset_all   = 1'($urandom_range(1, 0));
+    wset_data  = wset_t'({LANES * LANES{$urandom}});
+    wset_sel   = '0;
+    if (gap_step != "held") v_pair = '0;
+
+    // Draw the sparse lines only in sparse runs, so that other runs keep their stimulus
+    if (sparse_pct > 0) begin
+      wset_sel = wsel_t'({$urandom, $urandom});
+      if (gap_step != "held") v_pair = vpair_t'({GROUPS * LANES{$urandom}});
+    end
     clear = 1'b0;
   endtask
 
@@ -248,29 +279,45 @@ module tb_pnp_mac;
     end
   endtask
 
+  function automatic bit active_selects_set();
+    for (int g = 0; g < groups_n; g++) begin
+      if (model_active_sel[g] != '0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Record a step driven in this cycle against the model weights
   task automatic model_step();
     expect_t entry;
     if (v_valid && !v_step.idle && v_step.swap) begin
-      for (int g = 0; g < groups_n; g++) model_active[g] = model_shadow[g];
+      for (int g = 0; g < groups_n; g++) begin
+        model_active[g] = model_shadow[g];
+        model_active_sel[g] = model_shadow_sel[g];
+      end
       swap_due.push_back(cycle + 1);
     end
     if (v_valid) begin
       last_step  = v_step;
       last_data  = v_data;
+      last_pair  = v_pair;
       entry.due  = cycle + MAC_LAT;
       entry.step = v_step;
       for (int g = 0; g < groups_n; g++) begin
         for (int o = 0; o < lanes_n; o++) begin
-          entry.data[g][o] = reference_sum(model_active[g], v_data[g], o);
+          entry.data[g][o] =
+              reference_sum(model_active[g], model_active_sel[g], v_data[g], v_pair[g], o);
         end
       end
       expected.push_back(entry);
       if (!v_step.idle) busy_due.push_back(cycle + 1);
+      if (!v_step.idle && !v_step.fp16 && active_selects_set()) sparse_steps++;
     end
     if (wset_valid) begin
       for (int g = 0; g < groups_n; g++) begin
-        if (wset_all || wset_group == 4'(g)) model_shadow[g] = wset_data;
+        if (wset_all || wset_group == 4'(g)) begin
+          model_shadow[g] = wset_data;
+          model_shadow_sel[g] = wset_sel;
+        end
       end
     end
   endtask
@@ -300,6 +347,7 @@ module tb_pnp_mac;
     for (int o = 0; o < lanes_n; o++) begin
       for (int i = 0; i < lanes_n; i++) wset_data[o][i] = extend_weight(random_weight());
     end
+    if (sparse_pct > 0 && $urandom_range(99, 0) >= sparse_pct) wset_sel = '0;
     model_step();
     next_cycle();
   endtask
@@ -322,6 +370,16 @@ module tb_pnp_mac;
         for (int g = 0; g < groups_n; g++) begin
           for (int i = 0; i < lanes_n; i++) v_data[g][i] = extend_elem(random_elem());
         end
+
+        // Give half the steps of a sparse run transformed inputs of both blocks
+        if (sparse_pct > 0 && $urandom_range(1, 0) == 1) begin
+          for (int g = 0; g < groups_n; g++) begin
+            for (int i = 0; i < lanes_n; i++) begin
+              v_data[g][i] = extend_elem(random_v());
+              v_pair[g][i] = random_v();
+            end
+          end
+        end
         sent++;
       end
       if (!(v_valid && v_step.swap) && $urandom_range(99, 0) < 30) begin
@@ -330,6 +388,7 @@ module tb_pnp_mac;
         for (int o = 0; o < lanes_n; o++) begin
           for (int i = 0; i < lanes_n; i++) wset_data[o][i] = extend_weight(random_weight());
         end
+        if (sparse_pct > 0 && $urandom_range(99, 0) >= sparse_pct) wset_sel = '0;
       end
       model_step();
       next_cycle();
@@ -432,8 +491,28 @@ module tb_pnp_mac;
     return elem_t'(sum);
   endfunction
 
-  // Write the shadow sets of one pass over a few cycles, then issue its steps
-  task automatic run_pass(int b, int tap, int tiles, bit winograd, bit first);
+  // Prune a layer for sparse passes: lane k of output o keeps the kernel of one block of
+  // each pair, so the pair's Winograd weights fit one set and the layer stays a plain
+  // convolution. A pair without a second block keeps its first.
+  task automatic prune_layer(int blocks);
+    for (int j = 0; j < (blocks + 1) / 2; j++) begin
+      for (int o = 0; o < lanes_n; o++) begin
+        for (int i = 0; i < lanes_n; i++) begin
+          pair_select[j][o][i] = (2 * j + 1 < blocks) && $urandom_range(1, 0) == 1;
+          for (int ky = 0; ky < kernel_n; ky++) begin
+            for (int kx = 0; kx < kernel_n; kx++) begin
+              kernel[2*j+!pair_select[j][o][i]][o][i][ky][kx] = 8'sd0;
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // Write the shadow sets of one pass over a few cycles, then issue its steps.
+  // A sparse pass takes pair b, blocks 2b and 2b+1.
+  task automatic run_pass(int b, int tap, int tiles, bit winograd, bit first, bit sparse = 1'b0,
+                          int blocks = 0);
     int writes;
     int written;
     int issued;
@@ -446,9 +525,14 @@ module tb_pnp_mac;
         wset_valid = 1'b1;
         wset_all   = !winograd;
         wset_group = 4'(written);
+        wset_sel   = '0;
         for (int o = 0; o < lanes_n; o++) begin
           for (int i = 0; i < lanes_n; i++) begin
-            if (winograd) begin
+            if (sparse) begin
+              wset_sel[o][i] = pair_select[b][o][i];
+              wset_data[o][i] = extend_weight(
+                  winograd_weight(2 * b + pair_select[b][o][i], o, i, written / 4, written % 4));
+            end else if (winograd) begin
               wset_data[o][i] = extend_weight(winograd_weight(b, o, i, written / 4, written % 4));
             end else begin
               wset_data[o][i] = extend_weight(wreg_t'(kernel[b][o][i][tap/3][tap%3]));
@@ -466,7 +550,11 @@ module tb_pnp_mac;
         v_step.row = 6'(issued);
         for (int g = 0; g < groups_n; g++) begin
           for (int i = 0; i < lanes_n; i++) begin
-            if (winograd) begin
+            if (sparse) begin
+              v_data[g][i] = extend_elem(winograd_input(2 * b, issued, i, g / 4, g % 4));
+              v_pair[g][i] = (2 * b + 1 < blocks) ?
+                  winograd_input(2 * b + 1, issued, i, g / 4, g % 4) : elem_t'(0);
+            end else if (winograd) begin
               v_data[g][i] = extend_elem(winograd_input(b, issued, i, g / 4, g % 4));
             end else begin
               v_data[g][i] = extend_elem(elem_t'(image[b][tap/3][16*issued+g+tap%3][i]));
@@ -480,19 +568,31 @@ module tb_pnp_mac;
     end
   endtask
 
-  // Sum several passes and compare with a direct convolution
+  // Sum several passes and compare with a direct convolution. Sparse runs add pruned
+  // layers, one pass per pair of input blocks.
   task automatic run_accumulate(int layers);
     for (int layer = 0; layer < layers; layer++) begin
       int blocks;
       int tiles;
       bit winograd;
+      bit sparse;
       blocks = $urandom_range(BLOCKS_MAX, 1);
       tiles = $urandom_range(TILES_MAX, 1);
       winograd = 1'($urandom_range(1, 0));
+      sparse = sparse_pct > 0 && $urandom_range(99, 0) < sparse_pct;
+      if (sparse) winograd = 1'b1;
       random_layer(blocks, tiles, winograd);
-      for (int b = 0; b < blocks; b++) begin
-        for (int tap = 0; tap < (winograd ? 1 : 9); tap++) begin
-          run_pass(b, tap, tiles, winograd, (b == 0) && (tap == 0));
+      if (sparse) begin
+        prune_layer(blocks);
+        $display("layer: pruned to %0d pairs of input blocks", (blocks + 1) / 2);
+        for (int j = 0; j < (blocks + 1) / 2; j++) begin
+          run_pass(j, 0, tiles, 1'b1, j == 0, 1'b1, blocks);
+        end
+      end else begin
+        for (int b = 0; b < blocks; b++) begin
+          for (int tap = 0; tap < (winograd ? 1 : 9); tap++) begin
+            run_pass(b, tap, tiles, winograd, (b == 0) && (tap == 0));
+          end
         end
       end
       drain();
@@ -578,6 +678,9 @@ module tb_pnp_mac;
     bit last_fp16;
     bit any_step;
     logic [31:0] word;
+    logic [LANES*LANES-1:0] selects;
+    bit vector_shadow_sparse;
+    bit vector_sparse_set;
     seed = int'($urandom_range(1000000, 1));
     path = $sformatf("%s/%s_%0d.txt", vector_dir, name, seed);
     command = $sformatf(
@@ -600,8 +703,10 @@ module tb_pnp_mac;
     end
     next_entry = cycle;
     last_entry = cycle;
-    last_fp16  = 1'b0;
-    any_step   = 1'b0;
+    last_fp16 = 1'b0;
+    any_step = 1'b0;
+    vector_shadow_sparse = 1'b0;
+    vector_sparse_set = 1'b0;
     forever begin
       code = $fscanf(fd, " %s", tag);
       if (code != 1) begin
@@ -614,10 +719,14 @@ module tb_pnp_mac;
         int group;
         group = 0;
         if (tag == "W") code = $fscanf(fd, " %h", group);
+        code = $fscanf(fd, " %h", selects);
         quiet_inputs();
         wset_valid = 1'b1;
         wset_all   = tag == "A";
         wset_group = 4'(group);
+        wset_sel   = wsel_t'(selects);
+        if (tag == "A") vector_shadow_sparse = selects != '0;
+        else vector_shadow_sparse |= selects != '0;
         for (int o = 0; o < lanes_n; o++) begin
           for (int i = 0; i < lanes_n; i++) begin
             code = $fscanf(fd, " %h", word);
@@ -632,12 +741,19 @@ module tb_pnp_mac;
         int depthwise;
         int earliest;
         vin_t data;
+        vpair_t pair;
         expect_t entry;
         code = $fscanf(fd, " %d %d %d %d", fp16, swap, idle, depthwise);
         for (int g = 0; g < groups_n; g++) begin
           for (int i = 0; i < lanes_n; i++) begin
             code = $fscanf(fd, " %h", word);
             data[g][i] = word;
+          end
+        end
+        for (int g = 0; g < groups_n; g++) begin
+          for (int i = 0; i < lanes_n; i++) begin
+            code = $fscanf(fd, " %h", word);
+            pair[g][i] = word[ELEM_W-1:0];
           end
         end
         for (int g = 0; g < groups_n; g++) begin
@@ -672,7 +788,12 @@ module tb_pnp_mac;
         if (depthwise != 0) v_step.mode = MODE_DW;
         else if (v_step.mode == MODE_DW) v_step.mode = MODE_WINO2;
         v_data = data;
-        entry.due = cycle + (fp16 != 0 ? MAC_LAT_FP : MAC_LAT);
+        v_pair = pair;
+        if (swap != 0) begin
+          vector_sparse_set = vector_shadow_sparse;
+        end
+        if (idle == 0 && fp16 == 0 && vector_sparse_set) sparse_steps++;
+        entry.due  = cycle + (fp16 != 0 ? MAC_LAT_FP : MAC_LAT);
         entry.step = v_step;
         expected.push_back(entry);
         if (swap != 0) swap_due.push_back(cycle + 1);
@@ -681,6 +802,7 @@ module tb_pnp_mac;
         end
         last_step  = v_step;
         last_data  = v_data;
+        last_pair  = v_pair;
         last_entry = cycle;
         last_fp16  = fp16 != 0;
         any_step   = 1'b1;
@@ -725,12 +847,14 @@ module tb_pnp_mac;
     if (!$value$plusargs("gap_step=%s", gap_step)) gap_step = "quiet";
     if (!$value$plusargs("vector_dir=%s", vector_dir)) vector_dir = "build/mac";
     if (!$value$plusargs("extra_gap=%d", extra_gap_pct)) extra_gap_pct = 30;
+    if (!$value$plusargs("sparse_pct=%d", sparse_pct)) sparse_pct = 0;
     if (gap_step != "quiet" && gap_step != "held" && gap_step != "random") begin
       $display("TEST FAILED: unknown gap_step %s", gap_step);
       $finish;
     end
     last_step = '0;
     last_data = '0;
+    last_pair = '0;
     lanes_n = LANES;
     groups_n = GROUPS;
     kernel_n = 3;
@@ -740,16 +864,19 @@ module tb_pnp_mac;
     errors = 0;
     checked = 0;
     swaps_seen = 0;
+    sparse_steps = 0;
     busy_cycles = 0;
     busy_expected = 0;
     quiet_inputs();
     apply_reset();
-    $display("test %s started, step lines between steps %s", test, gap_step);
+    $display("test %s started, step lines between steps %s, sparse sets %0d%%", test, gap_step,
+             sparse_pct);
     if (test == "random") begin
       run_random(steps);
     end else if (test == "accumulate") begin
       run_accumulate(layers);
-    end else if (test == "fp_random" || test == "fp_directed" || test == "mixed") begin
+    end else if (test == "fp_random" || test == "fp_directed" || test == "mixed" ||
+                 test == "sparse") begin
       run_vectors(test, steps);
     end else begin
       $display("TEST FAILED: unknown test %s", test);
@@ -769,7 +896,12 @@ module tb_pnp_mac;
       errors++;
       $display("nothing was checked");
     end
-    $display("checked %0d results, %0d swaps, busy %0d cycles", checked, swaps_seen, busy_cycles);
+    if (sparse_pct > 0 && sparse_steps == 0) begin
+      errors++;
+      $display("no step met a set with selects");
+    end
+    $display("checked %0d results, %0d swaps, %0d steps with selects, busy %0d cycles", checked,
+             swaps_seen, sparse_steps, busy_cycles);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
