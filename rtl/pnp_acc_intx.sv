@@ -31,13 +31,6 @@ module pnp_acc_intx
   typedef logic signed [XF_W-1:0] xf_t;
   typedef xf_t [2*DRAIN_PX-1:0][LANES-1:0] xf_row_t;
 
-  // Clamp to the signed 36-bit range
-  function automatic acc_t saturate(input xf_t value);
-    if (!value[XF_W-1] && value[XF_W-2:ACC_W-1] != '0) return {1'b0, {(ACC_W - 1) {1'b1}}};
-    if (value[XF_W-1] && value[XF_W-2:ACC_W-1] != '1) return {1'b1, {(ACC_W - 1) {1'b0}}};
-    return value[ACC_W-1:0];
-  endfunction
-
   logic [BEAT_AW-1:0] beat_r;
   logic [S2_ROWS-1:0] s2_row_r;
   logic head_quad;
@@ -67,6 +60,7 @@ module pnp_acc_intx
   logic [JOBQ_AW-1:0] x2_slot_r;
   logic x2_load;
   logic x2_ready;
+  xf_t [DRAIN_PX-1:0][LANES-1:0] x2_sum;
   acc_t [DRAIN_PX-1:0][LANES-1:0] x2_data;
 
   // Stage one, column pass
@@ -173,15 +167,18 @@ module pnp_acc_intx
   end
 
   // Row pass, divide by 4
-  // Sparse weights carry no factor of four, so their sums keep it and clamp to 36 bits.
+  // Sparse weights carry no factor of four, so their sums keep it. The specification bounds
+  // them to 36 bits signed, so they are truncated without a clamp.
   always_comb begin
-    logic signed [XF_W-1:0] y;
     for (int r = 0; r < 2; r++) begin
       for (int l = 0; l < LANES; l++) begin
-        y = x1_data_r[4*r][l] + x1_data_r[4*r+1][l] + x1_data_r[4*r+2][l];
-        x2_data[2*r][l] = x1_sparse_r ? saturate(y) : ACC_W'(y >>> 2);
-        y = x1_data_r[4*r+1][l] - x1_data_r[4*r+2][l] - x1_data_r[4*r+3][l];
-        x2_data[2*r+1][l] = x1_sparse_r ? saturate(y) : ACC_W'(y >>> 2);
+        x2_sum[2*r][l]   = x1_data_r[4*r][l] + x1_data_r[4*r+1][l] + x1_data_r[4*r+2][l];
+        x2_sum[2*r+1][l] = x1_data_r[4*r+1][l] - x1_data_r[4*r+2][l] - x1_data_r[4*r+3][l];
+      end
+    end
+    for (int p = 0; p < DRAIN_PX; p++) begin
+      for (int l = 0; l < LANES; l++) begin
+        x2_data[p][l] = x1_sparse_r ? ACC_W'(x2_sum[p][l]) : ACC_W'(x2_sum[p][l] >>> 2);
       end
     end
 
@@ -258,6 +255,24 @@ module pnp_acc_intx
   endproperty
   a_s2_row :
   assert property (p_s2_row);
+
+  // Check sparse outputs fit the accumulator width
+  function automatic logic sparse_fits(input xf_t [DRAIN_PX-1:0][LANES-1:0] sums);
+    for (int p = 0; p < DRAIN_PX; p++) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (sums[p][l] != xf_t'(acc_t'(sums[p][l]))) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  property p_sparse_fit;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear) x1_valid_r && x1_sparse_r |-> sparse_fits(
+        x2_sum
+    );
+  endproperty
+  a_sparse_fit :
+  assert property (p_sparse_fit);
 `endif
 
 endmodule
