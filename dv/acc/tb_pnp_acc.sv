@@ -6,11 +6,13 @@ module tb_pnp_acc;
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam longint ACC_MOD = 64'sd1 <<< ACC_W;
   localparam longint XF_MOD = 64'sd1 <<< (ACC_W + 2);
-  localparam longint SAT_MAX = (64'sd1 <<< (ACC_W - 1)) - 1;
-  localparam longint SAT_MIN = -(64'sd1 <<< (ACC_W - 1));
+  localparam longint ACC_MAX = (64'sd1 <<< (ACC_W - 1)) - 1;
+  localparam longint ACC_MIN = -(64'sd1 <<< (ACC_W - 1));
 
-  // A sparse layer's sums stay within this bound
-  localparam longint SPARSE_BOUND = 64'sd1 <<< 32;
+  // Sparse stimulus sizes
+  localparam int SPARSE_PAIRS = 4096;
+  localparam int STEP_PAIRS = 2047;
+  localparam longint WIDE_OUTPUT = 64'sd1 <<< 32;
 
   typedef struct {
     acc_t [DRAIN_PX-1:0][LANES-1:0] data;
@@ -20,7 +22,8 @@ module tb_pnp_acc;
     logic first;
     logic last;
     job_t job;
-    int clamps;
+    int wide;
+    longint peak;
   } beat_t;
 
   int accs;
@@ -28,7 +31,8 @@ module tb_pnp_acc;
   int s2_pct;
   int sparse_pct;
   int sparse_jobs = 0;
-  int clamped = 0;
+  int wide_outputs = 0;
+  longint peak_output = 0;
   longint job_start_cycle = 0;
   longint job_cycles = 0;
   bit present_next = 1'b0;
@@ -60,14 +64,12 @@ module tb_pnp_acc;
     return s;
   endfunction
 
-  function automatic longint saturate36(longint value);
-    if (value > SAT_MAX) return SAT_MAX;
-    if (value < SAT_MIN) return SAT_MIN;
-    return value;
+  function automatic longint magnitude(longint value);
+    return value < 0 ? -value : value;
   endfunction
 
   // Output transform of the reference: Y = A^T M A, wrapped to 38 bits, divided by 4.
-  // A sparse job keeps the factor of four and clamps Y to 36 bits.
+  // A sparse job keeps the factor of four, and its Y must lie in the signed 36-bit range.
   function automatic void push_expected(logic b, job_t j);
     int at[2][4] = '{'{1, 1, 1, 0}, '{0, 1, -1, -1}};
     int at_s2[3][4] = '{'{1, 1, 1, 0}, '{0, 1, -1, 0}, '{0, 1, 1, 1}};
@@ -79,7 +81,8 @@ module tb_pnp_acc;
         // Stride 2: three row beats of three pixels, pixel 3 zero
         for (int r = 0; r < 3; r++) begin
           beat.quad = 1'b0;
-          beat.clamps = 0;
+          beat.wide = 0;
+          beat.peak = 0;
           beat.x = model_ox[b][row];
           beat.y = model_oy[b][row] + 11'(r);
           beat.first = row == 0 && r == 0;
@@ -112,7 +115,8 @@ module tb_pnp_acc;
         beat.first = row == 0;
         beat.last = row == j.tiles - 1;
         beat.job = j;
-        beat.clamps = 0;
+        beat.wide = 0;
+        beat.peak = 0;
         for (int l = 0; l < LANES; l++) begin
           for (int i = 0; i < 4; i++) begin
             for (int c = 0; c < 4; c++) begin
@@ -128,8 +132,13 @@ module tb_pnp_acc;
                 end
               end
               if (j.sparse) begin
-                if (y != saturate36(y)) beat.clamps++;
-                y = saturate36(y);
+                if (y < ACC_MIN || y > ACC_MAX) begin
+                  $display("TEST FAILED: sparse reference output %0d is outside the 36-bit range",
+                           y);
+                  errors++;
+                end
+                if (magnitude(y) > WIDE_OUTPUT) beat.wide++;
+                if (magnitude(y) > beat.peak) beat.peak = magnitude(y);
               end else begin
                 y = wrap(y, XF_MOD) >>> 2;
               end
@@ -141,7 +150,8 @@ module tb_pnp_acc;
       end else begin
         for (int k = 0; k < 4; k++) begin
           beat.quad = 1'b0;
-          beat.clamps = 0;
+          beat.wide = 0;
+          beat.peak = 0;
           beat.x = model_ox[b][row] + 13'(4 * k);
           beat.y = model_oy[b][row];
           beat.first = row == 0 && k == 0;
@@ -176,22 +186,57 @@ module tb_pnp_acc;
     last_touch[b][r] = steps_queued;
   endfunction
 
-  // Partial sum of a sparse job: within a share of the bound, or at its end with the sign
-  // that pushes the chosen pixel of the row and lane outwards
-  function automatic psum_t sparse_psum(int g, int pixel, int sign, longint share);
-    int at[2][4] = '{'{1, 1, 1, 0}, '{0, 1, -1, -1}};
-    int coef;
-    longint top;
-    longint value;
-    top  = share > longint'(32'h7fff_ffff) ? longint'(32'h7fff_ffff) : share;
-    coef = at[pixel/2][g/4] * at[pixel%2][g%4];
-    if (sign != 0 && coef != 0) begin
-      value = (sign * coef > 0) ? top : -top;
-    end else begin
-      value = longint'($urandom_range(32'(2 * top), 0)) - top;
-      if ($urandom_range(7) == 0) value = $urandom_range(1) ? top : -top;
+  // Transform an input tile, V = B^T d B
+  function automatic void input_transform(input int tile[4][4], output longint v[4][4]);
+    int bt[4][4] = '{'{1, 0, -1, 0}, '{0, 1, 1, 0}, '{0, -1, 1, 0}, '{0, 1, 0, -1}};
+    for (int i = 0; i < 4; i++) begin
+      for (int c = 0; c < 4; c++) begin
+        v[i][c] = 0;
+        for (int a = 0; a < 4; a++) begin
+          for (int k = 0; k < 4; k++) v[i][c] += bt[i][a] * tile[a][k] * bt[c][k];
+        end
+      end
     end
-    return psum_t'(value);
+  endfunction
+
+  // Draw the position terms u * V of one input lane pair of a sparse set
+  // A pushed pair takes two tiles at the INT8 extremes. Each position then picks the tile and
+  // the weight that move the chosen pixel outwards, as the specification's worst case does.
+  function automatic void sparse_pair(int pixel, int sign, output longint term[GROUPS]);
+    int at[2][4] = '{'{1, 1, 1, 0}, '{0, 1, -1, -1}};
+    int first_tile[4][4];
+    int second_tile[4][4];
+    longint first_v[4][4];
+    longint second_v[4][4];
+    for (int a = 0; a < 4; a++) begin
+      for (int k = 0; k < 4; k++) begin
+        if (sign != 0) begin
+          first_tile[a][k]  = $urandom_range(1) ? 127 : -128;
+          second_tile[a][k] = $urandom_range(1) ? 127 : -128;
+        end else begin
+          first_tile[a][k]  = int'($urandom_range(255)) - 128;
+          second_tile[a][k] = int'($urandom_range(255)) - 128;
+        end
+      end
+    end
+    input_transform(first_tile, first_v);
+    input_transform(second_tile, second_v);
+
+    for (int g = 0; g < GROUPS; g++) begin
+      int coef;
+      int u;
+      longint v;
+      coef = at[pixel/2][g/4] * at[pixel%2][g%4];
+      if (sign != 0 && coef != 0) begin
+        v = magnitude(second_v[g/4][g%4]) > magnitude(first_v[g/4][g%4]) ? second_v[g/4][g%4] :
+            first_v[g/4][g%4];
+        u = (longint'(sign * coef) * v > 0) ? 2047 : -2048;
+      end else begin
+        v = $urandom_range(1) ? second_v[g/4][g%4] : first_v[g/4][g%4];
+        u = ($urandom_range(3) == 0) ? 0 : int'($urandom_range(4095)) - 2048;
+      end
+      term[g] = longint'(u) * v;
+    end
   endfunction
 
   // One accumulation: passes over a batch of rows, write then add
@@ -202,6 +247,8 @@ module tb_pnp_acc;
     logic sparse;
     int push_pixel[ACC_ROWS][LANES];
     int push_sign[ACC_ROWS][LANES];
+    int pairs_left[ACC_ROWS][LANES];
+    longint sparse_d[GROUPS][LANES];
     int tiles;
     int passes;
     int order[$];
@@ -264,6 +311,7 @@ module tb_pnp_acc;
         for (int l = 0; l < LANES; l++) begin
           push_pixel[r][l] = $urandom_range(3);
           push_sign[r][l]  = ($urandom_range(3) != 0) ? 0 : ($urandom_range(1) ? 1 : -1);
+          pairs_left[r][l] = SPARSE_PAIRS;
         end
       end
     end
@@ -296,10 +344,25 @@ module tb_pnp_acc;
         s.ox = model_ox[b][r];
         s.oy = model_oy[b][r];
         s.acc_last = p == passes - 1 && i == rows.size() - 1 && !last_on_pad;
+
+        // Draw each lane's sparse step as the sum of up to 2,047 lane pairs with the same
+        // tiles and weights. A few passes then reach the 4,096 pairs of 8,192 input channels
+        // without any step leaving 32 bits.
+        if (sparse) begin
+          for (int l = 0; l < LANES; l++) begin
+            longint term[GROUPS];
+            int pairs;
+            pairs = pairs_left[r][l] < STEP_PAIRS ? pairs_left[r][l] : STEP_PAIRS;
+            if (push_sign[r][l] == 0) pairs = $urandom_range(pairs);
+            pairs_left[r][l] -= pairs;
+            sparse_pair(push_pixel[r][l], push_sign[r][l], term);
+            for (int g = 0; g < GROUPS; g++) sparse_d[g][l] = longint'(pairs) * term[g];
+          end
+        end
         for (int g = 0; g < GROUPS; g++) begin
           for (int l = 0; l < LANES; l++) begin
             if (sparse) begin
-              d[g][l] = sparse_psum(g, push_pixel[r][l], push_sign[r][l], SPARSE_BOUND / passes);
+              d[g][l] = psum_t'(sparse_d[g][l]);
             end else begin
               d[g][l] = psum_t'($urandom);
               if ($urandom_range(7) == 0)
@@ -356,7 +419,8 @@ module tb_pnp_acc;
       errors++;
     end else begin
       e = expect_q.pop_front();
-      clamped += e.clamps;
+      wide_outputs += e.wide;
+      if (e.peak > peak_output) peak_output = e.peak;
       if (drain.data !== e.data || drain.x !== e.x || drain.y !== e.y || drain.quad !== e.quad ||
           drain.first !== e.first || drain.last !== e.last || drain.job !== e.job) begin
         errors++;
@@ -446,9 +510,12 @@ module tb_pnp_acc;
     while (expect_q.size() > 0 || expect_drained_q.size() > 0) @(posedge clk);
     check_end();
     if (sparse_pct > 0) begin
-      $display("%0d sparse jobs, %0d outputs clamped to 36 bits", sparse_jobs, clamped);
-      if (sparse_jobs == 0 || clamped == 0) begin
-        $display("TEST FAILED: the sparse jobs never reached the clamp");
+      $display(
+          "%0d sparse jobs, %0d checked outputs above 2^32 in magnitude, largest %0d (2^%0.2f)",
+          sparse_jobs, wide_outputs, peak_output, peak_output > 0 ? $ln(real'(peak_output)) / $ln
+          (2.0) : 0.0);
+      if (sparse_jobs == 0 || wide_outputs == 0) begin
+        $display("TEST FAILED: no checked sparse output exceeded 2^32 in magnitude");
         errors++;
       end
     end
