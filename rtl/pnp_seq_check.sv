@@ -79,6 +79,7 @@ module pnp_seq_check
   logic [17:0] out_h_r;
   logic [13:0] ib_r;
   logic [13:0] ob_r;
+  logic [13:0] np_r;
   logic [2:0] tw_log_r;
   logic [1:0] th_log_r;
   logic [17:0] tc_r;
@@ -129,6 +130,11 @@ module pnp_seq_check
   logic [DIV_W-1:0] chunks_r;
   logic [DIV_W-1:0] chunk_max_r;
   blk_t chunk_big_r;
+
+  // With SPARSE the chunks are counted in pairs of input blocks, and a chunk of
+  // max pairs holds twice as many blocks, at most IB
+  logic [DIV_W-1:0] pair_den;
+  logic [DIV_W-1:0] chunk_blocks_r;
 
   // Batch rows by repeated addition
   logic [7:0] batch_rows_r;
@@ -195,6 +201,7 @@ module pnp_seq_check
       out_h_r <= '0;
       ib_r <= '0;
       ob_r <= '0;
+      np_r <= '0;
       tw_log_r <= '0;
       th_log_r <= '0;
       tc_r <= '0;
@@ -227,6 +234,7 @@ module pnp_seq_check
       chunks_r <= '0;
       chunk_max_r <= '0;
       chunk_big_r <= '0;
+      chunk_blocks_r <= '0;
     end else begin
       // Step the divider in its states. The loads of a state below override its last step.
       if (state_r inside {CK_COLS, CK_ROWS, CK_CHUNKS, CK_SPLIT}) begin
@@ -256,6 +264,7 @@ module pnp_seq_check
           out_h_r <= h_num[17] ? '0 : (h_num >> desc_r.stride2) + 18'd1;
           ib_r <= 14'((18'(desc_r.in_c) + 18'd7) >> 3);
           ob_r <= 14'((18'(desc_r.out_c) + 18'd7) >> 3);
+          np_r <= 14'((18'(desc_r.in_c) + 18'd15) >> 4);
           tw_log_r <= tile_w_log(desc_r.mode);
           th_log_r <= tile_h_log(desc_r.mode);
           unique case (desc_r.mode)
@@ -263,6 +272,7 @@ module pnp_seq_check
             MODE_DW: pair_words_r <= desc_r.fp16 ? 6'd5 : 6'd3;
             default: pair_words_r <= desc_r.fp16 ? 6'd36 : 6'd18;
           endcase
+          if (desc_r.sparse) pair_words_r <= 6'(SPARSE_SET_WORDS);
 
           // Divide OUT_W + 2 by three for the stride-2 tile columns
           div_quo_r <= DIV_W'((w_num >> 1) + 18'd3);
@@ -308,9 +318,10 @@ module pnp_seq_check
           dst_h_r <= (desc_r.post.pool != POOL_NONE) ? out_h_r >> 1 : out_h_r;
           fail_r <= '0;
           fail_r[4'(INV_MODE)] <= desc_r.mode_bad;
-          fail_r[4'(INV_FMT_MODE)] <= (desc_r.mode == MODE_WINO4) && !desc_r.fp16;
+          fail_r[4'(INV_FMT_MODE)] <= ((desc_r.mode == MODE_WINO4) && !desc_r.fp16) ||
+              (desc_r.sparse && (desc_r.fp16 || (desc_r.mode != MODE_WINO2)));
           fail_r[4'(INV_STRIDE_MODE)] <= desc_r.stride2 &&
-              (desc_r.mode inside {MODE_WINO4, MODE_MATMUL});
+              ((desc_r.mode inside {MODE_WINO4, MODE_MATMUL}) || desc_r.sparse);
           fail_r[4'(INV_PAD_MODE)] <= desc_r.pad && (desc_r.mode inside {MODE_CONV1, MODE_MATMUL});
           fail_r[4'(INV_POOL)] <= (desc_r.post.pool == pool_e'(2'd3)) ||
               ((desc_r.post.pool != POOL_NONE) &&
@@ -324,14 +335,21 @@ module pnp_seq_check
           fail_r[4'(INV_BAND)] <= (desc_r.band_rows == 0) ||
               (desc_r.band_rows[0] && direct_r && (desc_r.post.pool != POOL_NONE));
           fail_r[4'(INV_BLOCKS)] <= (desc_r.blocks == 0) ||
-              (!desc_r.stream && (desc_r.blocks > 8'(BLOCKS_MAX)));
+              (!desc_r.stream && (desc_r.blocks > 8'(BLOCKS_MAX))) ||
+              (desc_r.sparse && desc_r.stream && desc_r.blocks[0] &&
+               (14'(desc_r.blocks) < ib_r));
           fail_r[4'(INV_STRIP)] <= desc_r.strip_tiles[0];
           prod_idx_r <= '0;
           prod_issued_r <= 1'b0;
-          div_quo_r <= DIV_W'(ib_r) + DIV_W'(desc_r.blocks) - DIV_W'(1);
+          if (desc_r.sparse) begin
+            div_quo_r <= DIV_W'(np_r) + pair_den - DIV_W'(1);
+            div_den_r <= pair_den;
+          end else begin
+            div_quo_r <= DIV_W'(ib_r) + DIV_W'(desc_r.blocks) - DIV_W'(1);
+            div_den_r <= DIV_W'(desc_r.blocks);
+          end
           div_rem_r <= '0;
-          div_den_r <= DIV_W'(desc_r.blocks);
-          state_r <= desc_r.stream ? CK_CHUNKS : CK_MUL;
+          state_r   <= desc_r.stream ? CK_CHUNKS : CK_MUL;
         end
 
         // Chunk count
@@ -339,7 +357,7 @@ module pnp_seq_check
           if (div_last) begin
             chunks_r  <= div_quo_nxt;
             div_den_r <= div_quo_nxt;
-            div_quo_r <= DIV_W'(ib_r);
+            div_quo_r <= desc_r.sparse ? DIV_W'(np_r) : DIV_W'(ib_r);
             div_rem_r <= '0;
             state_r   <= CK_SPLIT;
           end
@@ -355,6 +373,8 @@ module pnp_seq_check
         CK_MUL: begin
           chunk_max_r <= (div_rem_r != 0) ? div_quo_r + DIV_W'(1) : div_quo_r;
           chunk_big_r <= BLK_W'((div_rem_r != 0) ? div_rem_r : chunks_r);
+          chunk_blocks_r <= !desc_r.sparse ? chunk_max_r :
+              (((chunk_max_r << 1) < DIV_W'(ib_r)) ? chunk_max_r << 1 : DIV_W'(ib_r));
           stc_r <= ((desc_r.strip_tiles == 0) || (18'(desc_r.strip_tiles) >= tc_r)) ? tc_r :
               18'(desc_r.strip_tiles);
           in_wpr_r <= desc_r.fp16 ? band_in_cols_r : (band_in_cols_r + 18'd1) >> 1;
@@ -456,7 +476,7 @@ module pnp_seq_check
       end
       P_OB_WORDS: begin
         mul_a = 32'(pair_words_r);
-        mul_b = (desc_r.mode == MODE_DW) ? 16'd1 : 16'(ib_r);
+        mul_b = (desc_r.mode == MODE_DW) ? 16'd1 : (desc_r.sparse ? 16'(np_r) : 16'(ib_r));
       end
       P_GROUP_WORDS: begin
         mul_a = 32'(prod_r[P_OB_WORDS]);
@@ -465,10 +485,11 @@ module pnp_seq_check
       P_CHUNK_WORDS: begin
         mul_a = 32'(pair_words_r);
         mul_b = (14'(desc_r.blocks) < ib_r) ? 16'(desc_r.blocks) : 16'(ib_r);
+        if (desc_r.sparse) mul_b = (mul_b + 16'd1) >> 1;
       end
       P_IN_STRIDE: begin
         mul_a = desc_r.in_plane_pitch;
-        mul_b = desc_r.stream ? 16'(chunk_max_r) : 16'(desc_r.blocks);
+        mul_b = desc_r.stream ? 16'(chunk_blocks_r) : 16'(desc_r.blocks);
       end
       P_CHUNK_WGT: begin
         mul_a = 32'(pair_words_r);
@@ -476,7 +497,7 @@ module pnp_seq_check
       end
       P_CHUNK_PLANE: begin
         mul_a = 32'(desc_r.in_pp);
-        mul_b = 16'(chunk_max_r);
+        mul_b = 16'(chunk_blocks_r);
       end
       P_RES_STRIDE: begin
         mul_a = desc_r.res_plane_pitch;
@@ -515,6 +536,9 @@ module pnp_seq_check
   assign div_quo_nxt = {div_quo_r[DIV_W-2:0], div_fits};
   assign div_rem_nxt = div_fits ? DIV_W'(div_shift - {1'b0, div_den_r}) : DIV_W'(div_shift);
   assign div_last = (div_cnt_r == 4'(DIV_W - 1));
+
+  // Pairs per chunk with SPARSE, one chunk when BLOCKS covers IB
+  assign pair_den = (14'(desc_r.blocks) >= ib_r) ? DIV_W'(np_r) : DIV_W'(desc_r.blocks >> 1);
 
   // Batch limits: 64 tiles, 16 in F(4x4), two rows a step with pooled pairs
   assign batch_max = (desc_r.mode == MODE_WINO4) ? 8'd16 : 8'(BATCH_MAX);
@@ -664,6 +688,7 @@ module pnp_seq_check
       cfg_r.fp16 <= desc_r.fp16;
       cfg_r.stride2 <= desc_r.stride2;
       cfg_r.wino_s2 <= s2w_r;
+      cfg_r.sparse <= desc_r.sparse;
       cfg_r.pad <= desc_r.pad;
       cfg_r.stream <= desc_r.stream;
       cfg_r.src_spad <= desc_r.src_spad;
@@ -702,7 +727,7 @@ module pnp_seq_check
       cfg_r.group_out_stride <= 32'(prod_r[P_OUT_STRIDE]);
       cfg_r.chunk_in_stride <= 32'(prod_r[P_IN_STRIDE]);
       cfg_r.keep <= desc_r.keep;
-      cfg_r.chunk_max <= BLK_W'(chunk_max_r);
+      cfg_r.chunk_max <= BLK_W'(chunk_blocks_r);
       cfg_r.chunk_big <= chunk_big_r;
       cfg_r.chunk_plane_stride <= SPAD_AW'(prod_r[P_CHUNK_PLANE]);
       cfg_r.spans <= spans_r;

@@ -40,6 +40,7 @@ package pnp_seq_pkg;
     logic fp16;
     logic stride2;
     logic wino_s2;
+    logic sparse;
     logic pad;
     logic stream;
     logic src_spad;
