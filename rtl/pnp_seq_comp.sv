@@ -81,6 +81,7 @@ module pnp_seq_comp
   logic [12:0] s_ox0_r;
   logic [10:0] s_oy_r;
   spad_addr_t s_plane_r;
+  spad_addr_t s_pair_plane_r;
   logic [ENTRIES-1:0] busy_r;
   logic job_sent_r;
   logic kset_stale_r;
@@ -104,6 +105,12 @@ module pnp_seq_comp
   logic [ENTRIES-1:0] open_buf;
   logic [3:0] k_subs;
   logic [3:0] s_subs;
+  logic k_last_block;
+  logic s_last_block;
+  blk_t k_ib_step;
+  blk_t s_ib_step;
+  logic [LANES-1:0] k_pair_mask;
+  logic [LANES-1:0] s_pair_mask;
   logic k_last_pass;
   logic s_last_pass;
   logic s_first_pass;
@@ -151,8 +158,16 @@ module pnp_seq_comp
   assign s_subs = subs_of(sc.mode, sc.wino_s2);
   assign k_rounds = (kc.mode == MODE_WINO4) || kc.wino_s2;
   assign s_rounds = (sc.mode == MODE_WINO4) || sc.wino_s2;
-  assign k_last_pass = (k_ib_r + BLK_W'(1) == kt.nib) && (k_sub_r + 4'd1 == k_subs);
-  assign s_last_pass = (s_ib_r + BLK_W'(1) == st.nib) && (s_sub_r + 4'd1 == s_subs);
+
+  // A sparse pass covers two input blocks, and the last pair of an odd count only one
+  assign k_ib_step = kc.sparse ? BLK_W'(2) : BLK_W'(1);
+  assign s_ib_step = sc.sparse ? BLK_W'(2) : BLK_W'(1);
+  assign k_last_block = (k_ib_r + BLK_W'(1) == kt.nib) ||
+      (kc.sparse && (k_ib_r + BLK_W'(2) == kt.nib));
+  assign s_last_block = (s_ib_r + BLK_W'(1) == st.nib) ||
+      (sc.sparse && (s_ib_r + BLK_W'(2) == st.nib));
+  assign k_last_pass = k_last_block && (k_sub_r + 4'd1 == k_subs);
+  assign s_last_pass = s_last_block && (s_sub_r + 4'd1 == s_subs);
   assign s_first_pass = (s_ib_r == 0) && (s_sub_r == 0);
   assign s_acc_start = st.acc_first && s_first_pass;
   assign s_out_dx = 13'(tile_px(sc.wino_s2, tile_w_log(sc.mode), TILE_W'(1)));
@@ -181,6 +196,14 @@ module pnp_seq_comp
     if (!s_direct) {s_ky, s_kx} = '0;
   end
 
+  // Lanes of the second block of each sparse pair, none past IB
+  always_comb begin
+    k_pair_mask = (kt.ib0 + k_ib_r + BLK_W'(2) == kc.ib) ? kc.in_mask_last : '1;
+    if (!kc.sparse || (kt.ib0 + k_ib_r + BLK_W'(1) == kc.ib)) k_pair_mask = '0;
+    s_pair_mask = (st.ib0 + s_ib_r + BLK_W'(2) == sc.ib) ? sc.in_mask_last : '1;
+    if (!sc.sparse || (st.ib0 + s_ib_r + BLK_W'(1) == sc.ib)) s_pair_mask = '0;
+  end
+
   // Accept a started task
   assign accept = i_task_valid && o_task_ready;
   assign o_task_ready = !tbuf_valid_r[wp_r];
@@ -191,11 +214,13 @@ module pnp_seq_comp
     o_kreq.mode = kc.mode;
     o_kreq.fp16 = kc.fp16;
     o_kreq.stride2 = kc.stride2;
+    o_kreq.sparse = kc.sparse;
     o_kreq.half = kt.wgt_half;
     o_kreq.word = k_word_r;
     o_kreq.tap = (kc.mode inside {MODE_DIRECT, MODE_DW}) ? k_sub_r : 4'd0;
     o_kreq.round = k_rounds ? k_sub_r[1:0] : 2'd0;
     o_kreq.in_mask = (kt.ib0 + k_ib_r + BLK_W'(1) == kc.ib) ? kc.in_mask_last : '1;
+    o_kreq.pair_mask = k_pair_mask;
     o_kreq.sum_clear = kt.acc_first && (k_ib_r == 0) && (k_sub_r == 0);
     o_kreq.sum_last = kt.acc_last && k_last_pass;
     o_kreq.buffer = tbuf_buf_r[kp_r];
@@ -227,6 +252,7 @@ module pnp_seq_comp
     o_job.mode = sc.mode;
     o_job.fp16 = sc.fp16;
     o_job.stride2 = sc.stride2;
+    o_job.sparse = sc.sparse;
     o_job.tiles = st.tiles;
     o_job.tile_cols = st.tile_cols;
     o_job.pool_pairs = sc.pool_pairs;
@@ -260,9 +286,12 @@ module pnp_seq_comp
     o_step.mode = sc.mode;
     o_step.fp16 = sc.fp16;
     o_step.stride2 = sc.stride2;
+    o_step.sparse = sc.sparse;
     o_step.round = s_rounds ? s_sub_r[1:0] : 2'd0;
     o_step.lane_mask = (st.ib0 + s_ib_r + BLK_W'(1) == sc.ib) ? sc.in_mask_last : '1;
+    o_step.pair_mask = s_pair_mask;
     o_step.plane_base = s_plane_r;
+    o_step.pair_base = sc.sparse ? s_pair_plane_r : '0;
     o_step.row_pitch = sd.in_rp;
     o_step.ix = s_ix_r;
     o_step.iy = s_iy_r;
@@ -308,6 +337,7 @@ module pnp_seq_comp
       s_ox0_r <= '0;
       s_oy_r <= '0;
       s_plane_r <= '0;
+      s_pair_plane_r <= '0;
       busy_r <= '0;
       job_sent_r <= 1'b0;
       kset_stale_r <= 1'b0;
@@ -341,7 +371,7 @@ module pnp_seq_comp
           k_word_r <= tbuf_r[!kp_r].wgt_word;
         end else if (k_sub_r + 4'd1 == k_subs) begin
           k_sub_r  <= '0;
-          k_ib_r   <= k_ib_r + BLK_W'(1);
+          k_ib_r   <= k_ib_r + k_ib_step;
           k_word_r <= k_word_r + (WBUF_AW - 1)'(kc.pair_words);
         end else begin
           k_sub_r <= k_sub_r + 4'd1;
@@ -390,6 +420,7 @@ module pnp_seq_comp
             s_ib_r <= '0;
             s_sub_r <= '0;
             s_plane_r <= st.in_plane;
+            s_pair_plane_r <= st.in_plane + sd.in_pp;
             job_sent_r <= 1'b0;
           end
         end
@@ -442,14 +473,16 @@ module pnp_seq_comp
                   s_ib_r <= '0;
                   s_sub_r <= '0;
                   s_plane_r <= tbuf_r[!sp_r].in_plane;
+                  s_pair_plane_r <= tbuf_r[!sp_r].in_plane + i_desc[tbuf_r[!sp_r].tag].in_pp;
                   job_sent_r <= 1'b0;
                 end
               end else begin
                 if (!s_chain) s_state_r <= S_WAIT;
                 s_sub_r <= s_next_sub;
                 if (s_next_ib) begin
-                  s_ib_r <= s_ib_r + BLK_W'(1);
-                  s_plane_r <= s_plane_r + sd.in_pp;
+                  s_ib_r <= s_ib_r + s_ib_step;
+                  s_plane_r <= s_plane_r + (sd.in_pp << sc.sparse);
+                  s_pair_plane_r <= s_pair_plane_r + (sd.in_pp << sc.sparse);
                 end
               end
             end
@@ -551,6 +584,18 @@ module pnp_seq_comp
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
                    o_kreq_valid && (kc.mode == MODE_WINO4) |-> o_kreq.round <= 2'd2);
 `endif
+
+  // Sparse passes start at even input blocks, and dense steps and requests name no pair
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   o_step_valid && sc.sparse |-> !st.ib0[0] && !s_ib_r[0] && (o_step.round == 2'd0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   o_kreq_valid && kc.sparse |-> !kt.ib0[0] && !k_ib_r[0] &&
+                   (o_kreq.tap == 4'd0) && (o_kreq.round == 2'd0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   o_step_valid && !o_step.sparse |-> (o_step.pair_mask == '0) &&
+                   (o_step.pair_base == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   o_kreq_valid && !o_kreq.sparse |-> o_kreq.pair_mask == '0);
 
   // Steps of a buffer only after its job, and the array never runs ahead of the retire count
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

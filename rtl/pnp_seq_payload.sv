@@ -165,6 +165,7 @@ module pnp_seq_payload
   // Load and store payloads
   dma_task_t load;
   dma_task_t store;
+  blk_t chunk_sets;
   logic [DIM_W-1:0] batch_in_rows;
   logic [DIM_W-1:0] band_in_rows;
 
@@ -172,6 +173,9 @@ module pnp_seq_payload
   assign batch_in_rows = in_rows_of(
       i_cfg.stride2, k_size, tile_px(i_cfg.wino_s2, th_log, TILE_W'(i_bt_nrows))
   );
+
+  // Sets of a sparse chunk, one per pair of its blocks
+  assign chunk_sets = i_cfg.sparse ? (i_nib + BLK_W'(1)) >> 1 : i_nib;
 
   always_comb begin
     load = '0;
@@ -182,7 +186,8 @@ module pnp_seq_payload
         load.kind = TASK_LOAD_WGT;
         load.slot = ((i_state == T_WGT) ? ld_grp_half : i_chunk_half) ? SLOT_WGT1 : SLOT_WGT0;
         load.ext_addr = (i_state == T_WGT) ? ld_wgt_addr : i_chunk_wgt_addr;
-        load.lin_words = (i_state == T_WGT) ? i_grp_words : 14'(i_nib * BLK_W'(i_cfg.pair_words));
+        load.lin_words = (i_state == T_WGT) ? i_grp_words :
+            14'(chunk_sets * BLK_W'(i_cfg.pair_words));
         load.lin_dst = {((i_state == T_WGT) ? ld_grp_half : i_chunk_half), (WBUF_AW - 1)'(0)};
       end
       T_PAR, T_SPAR: begin

@@ -102,6 +102,9 @@ module pnp_seq_tiler
   addr_t chunk_in_addr_r;
   spad_addr_t chunk_plane_r;
   logic chunk_small;
+  blk_t chunk_step;
+  blk_t chunk_next;
+  blk_t chunk_left;
 
   logic stop_now;
   logic strip_next;
@@ -131,6 +134,12 @@ module pnp_seq_tiler
   assign last_ob_layer = (ob_r + BLK_W'(1) == cfg_r.ob);
   assign last_chunk = (ib0_r + nib_r == cfg_r.ib);
   assign chunk_small = (nib_r != cfg_r.chunk_max);
+
+  // Size of the next chunk. Sparse chunks hold whole pairs, so the last one has
+  // one block fewer when IB is odd.
+  assign chunk_step = cfg_r.sparse ? BLK_W'(2) : BLK_W'(1);
+  assign chunk_next = (big_left_r > BLK_W'(1)) ? cfg_r.chunk_max : cfg_r.chunk_max - chunk_step;
+  assign chunk_left = cfg_r.ib - ib0_r - nib_r;
   assign last_band = (band_tr0_r + band_ntr_r == cfg_r.tr);
 
   // Column strips
@@ -397,14 +406,14 @@ module pnp_seq_tiler
               // Step to the next chunk
               // Large chunks come first and hold one block more than the others.
               ib0_r <= ib0_r + nib_r;
-              nib_r <= (big_left_r > BLK_W'(1)) ? cfg_r.chunk_max : cfg_r.chunk_max - BLK_W'(1);
+              nib_r <= (cfg_r.sparse && (chunk_next > chunk_left)) ? chunk_left : chunk_next;
               if (big_left_r != 0) big_left_r <= big_left_r - BLK_W'(1);
               chunk_wgt_addr_r <= chunk_wgt_addr_r + addr_t'(cfg_r.chunk_wgt_bytes) -
                   (chunk_small ? addr_t'(cfg_r.pair_words) << 5 : '0);
               chunk_in_addr_r <= chunk_in_addr_r + addr_t'(cfg_r.chunk_in_stride) -
-                  (chunk_small ? addr_t'(desc_r.in_plane_pitch) : '0);
+                  (chunk_small ? addr_t'(desc_r.in_plane_pitch) << cfg_r.sparse : '0);
               chunk_plane_r <= chunk_plane_r + cfg_r.chunk_plane_stride -
-                  (chunk_small ? desc_r.in_pp : '0);
+                  (chunk_small ? desc_r.in_pp << cfg_r.sparse : '0);
               state_r <= T_SWGT;
             end else begin
               serial_r <= serial_r + 1'b1;
