@@ -38,12 +38,14 @@ module pnp_seq_tb;
     int in_room;
     int keep;
     int layout;
+    int sparse;
   } shape_t;
 
   // Sizes derived from the specification
   typedef struct {
     int k, s, p, tw, th, out_w, out_h, ib, ob, tc, tr, pw, ph, pair_bytes, taps, direct;
     int s2w, ew, eh;
+    int np;
     int band_in_rows, band_in_cols, need_h;
     int stc, tc_run, batch_max;
   } geo_t;
@@ -69,6 +71,9 @@ module pnp_seq_tb;
 
   // Random layers that include stride-2 F(2x2)
   int random_s2;
+
+  // Random layers that include SPARSE
+  int random_sparse;
 
 
   // Device ports
@@ -230,6 +235,10 @@ module pnp_seq_tb;
     else if (sh.mode == MODE_DW) g.pair_bytes = 96;
     else g.pair_bytes = 576;
     if (sh.fp16) g.pair_bytes = (sh.mode == MODE_DW) ? 160 : 2 * g.pair_bytes;
+
+    // A sparse set serves one output block and one pair of input blocks
+    g.np = (g.ib + 1) / 2;
+    if (sh.sparse) g.pair_bytes = 1664;
     // Passes per input block: taps, F(4x4) position rounds or stride-2 phases
     g.taps = (sh.mode == MODE_DIRECT || sh.mode == MODE_DW) ? 9 :
         (sh.mode == MODE_WINO4 ? 3 : (g.s2w ? 4 : 1));
@@ -277,6 +286,30 @@ module pnp_seq_tb;
     return ib / n + ((c < ib % n) ? 1 : 0);
   endfunction
 
+  // Sparse chunks in pairs: n = ceil(NP/(BLOCKS/2)), or one when BLOCKS covers IB
+  function automatic int chunk_pairs(input int ib, input int blocks, input int c);
+    int n, np;
+    np = (ib + 1) / 2;
+    n  = (blocks >= ib) ? 1 : (np + blocks / 2 - 1) / (blocks / 2);
+    return np / n + ((c < np % n) ? 1 : 0);
+  endfunction
+
+  // Weight blocks or sets of one output block
+  function automatic int sets_per_ob(input shape_t sh);
+    geo_t g;
+    g = geo_of(sh);
+    if (sh.mode == MODE_DW) return 1;
+    return sh.sparse ? g.np : g.ib;
+  endfunction
+
+  // Lanes of input block cb below IN_C
+  function automatic logic [7:0] lanes_of(input shape_t sh, input int cb);
+    geo_t g;
+    g = geo_of(sh);
+    if (cb >= g.ib) return 8'h00;
+    return (cb == g.ib - 1 && sh.in_c % 8 != 0) ? 8'((1 << (sh.in_c % 8)) - 1) : 8'hFF;
+  endfunction
+
   // KEEP takes effect only in a layer that streams
   function automatic int keeps_input(input shape_t sh, input desc_t d);
     return (runs_stream(sh) && d.keep) ? 1 : 0;
@@ -299,8 +332,8 @@ module pnp_seq_tb;
     fit = 0;
     for (int k = 0; k < 2; k++) begin
       used[k] = 1;
-      lo[k] = d.in_base[k];
-      hi[k] = lo[k] + ext;
+      lo[k]   = d.in_base[k];
+      hi[k]   = lo[k] + ext;
       if (hi[k] > 65535) fit = 1;
       used[2+k] = sh.res != 0;
       lo[2+k] = d.res_base[k];
@@ -325,8 +358,7 @@ module pnp_seq_tb;
              words_of(sh.pool ? g.pw : g.out_w, sh.fp16) * 16 - 1) / 16;
     overlap = 0;
     for (int a = 0; a < 2; a++)
-    for (int b = a + 1; b < 8; b++)
-    if (used[b] && lo[a] <= hi[b] && lo[b] <= hi[a]) overlap = 1;
+    for (int b = a + 1; b < 8; b++) if (used[b] && lo[a] <= hi[b] && lo[b] <= hi[a]) overlap = 1;
     if (fit) return 10;
     if (overlap) return 11;
     if (pitch) return 13;
@@ -347,6 +379,7 @@ module pnp_seq_tb;
     d.pad = sh.pad;
     d.stream = sh.stream;
     d.keep = sh.keep;
+    d.sparse = sh.sparse;
     d.src_spad = sh.src_spad;
     d.dst_spad = sh.dst_spad;
     d.in_w = sh.in_w;
@@ -415,8 +448,9 @@ module pnp_seq_tb;
     // word, or the plane pitch is below the plane size
     if (sh.layout == 1) begin
       g = geo_of(sh);
-      d.in_base[1] = 65536 - ((in_planes_of(sh, 0) < sh.blocks ? in_planes_of(sh, 0) : sh.blocks) - 1) *
-          d.in_pp - (g.band_in_rows - 1) * d.in_rp - words_of(g.band_in_cols, sh.fp16);
+      d.in_base[1] = 65536 -
+          ((in_planes_of(sh, 0) < sh.blocks ? in_planes_of(sh, 0) : sh.blocks) - 1) * d.in_pp -
+          (g.band_in_rows - 1) * d.in_rp - words_of(g.band_in_cols, sh.fp16);
     end
     if (sh.layout == 2) d.in_pp = 1;
     return d;
@@ -439,9 +473,10 @@ module pnp_seq_tb;
     int last;
   } exp_task_t;
 
+  // In a sparse pass ib is block 2j and ib2 block 2j + 1, or -1 past IB
   typedef struct {
     int idx;
-    int ob,  ib, tap;
+    int ob,  ib, ib2, tap;
     int x,   y,  ox,  oy;
     int row;
     int add;
@@ -522,13 +557,14 @@ module pnp_seq_tb;
   task automatic model_acc(input int idx, input shape_t sh, input geo_t g, input int ob,
                            input int ib0, input int nib, input int first_chunk, input int band_tr0,
                            input int strip_tc0, input tile_pos_t b[$]);
-    for (int ib = ib0; ib < ib0 + nib; ib++) begin
+    for (int ib = ib0; ib < ib0 + nib; ib += (sh.sparse ? 2 : 1)) begin
       for (int tap = 0; tap < g.taps; tap++) begin
         foreach (b[n]) begin
           exp_step_t e;
           e.idx = idx;
           e.ob  = ob;
           e.ib  = ib;
+          e.ib2 = (sh.sparse && ib + 1 < g.ib) ? ib + 1 : -1;
           e.tap = tap;
           e.ox  = b[n].tc * g.tw;
           e.oy  = b[n].tr * g.th;
@@ -552,7 +588,7 @@ module pnp_seq_tb;
     sh = shape_of[idx];
     g = geo_of(sh);
     dw = (sh.mode == MODE_DW);
-    ibp = dw ? 1 : g.ib;
+    ibp = sets_per_ob(sh);
     stream = runs_stream(sh);
     keep = keeps_input(sh, desc_tab[idx]);
     exp_in_loads[idx] = 0;
@@ -604,19 +640,26 @@ module pnp_seq_tb;
                 exp_task_q[E_PAR].push_back(etask(idx, ob, 1, 0, 0, 0, 0, 0));
                 for (int c = 0, ib0 = 0; ib0 < g.ib; c++) begin
                   int nib;
-                  nib = chunk_size(g.ib, sh.blocks, c);
-                  exp_task_q[E_WGT].push_back(etask(idx, ob * ibp + ib0, nib, 0, 0, 0, 0, 0));
+                  if (sh.sparse) begin
+                    nib = min2(2 * chunk_pairs(g.ib, sh.blocks, c), g.ib - ib0);
+                    exp_task_q[E_WGT].push_back(
+                        etask(idx, ob * ibp + ib0 / 2, (nib + 1) / 2, 0, 0, 0, 0, 0));
+                  end else begin
+                    nib = chunk_size(g.ib, sh.blocks, c);
+                    exp_task_q[E_WGT].push_back(etask(idx, ob * ibp + ib0, nib, 0, 0, 0, 0, 0));
+                  end
                   if (!keep) exp_in_loads[idx]++;
-                  if (!keep) exp_task_q[E_IN].push_back(etask(
-                                             idx,
-                                             ib0,
-                                             nib,
-                                             in_x0,
-                                             bt_tr0 * g.th * g.s - g.p,
-                                             in_cols,
-                                             (bt_rows * g.th - 1) * g.s + g.k,
-                                             0
-                                             ));
+                  if (!keep)
+                    exp_task_q[E_IN].push_back(etask(
+                                               idx,
+                                               ib0,
+                                               nib,
+                                               in_x0,
+                                               bt_tr0 * g.th * g.s - g.p,
+                                               in_cols,
+                                               (bt_rows * g.th - 1) * g.s + g.k,
+                                               0
+                                               ));
                   model_acc(idx, sh, g, ob, ib0, nib, ib0 == 0, tr0, tc0, batches[n]);
                   ib0 += nib;
                 end
@@ -663,7 +706,7 @@ module pnp_seq_tb;
       return;
     end
     e = exp_step_q.pop_front();
-    if (e.idx != got.idx || e.ob != got.ob || e.ib != got.ib || e.tap != got.tap ||
+    if (e.idx != got.idx || e.ob != got.ob || e.ib != got.ib || e.ib2 != got.ib2 || e.tap != got.tap ||
         e.x != got.x || e.y != got.y || e.ox != got.ox || e.oy != got.oy || e.row != got.row ||
         e.add != got.add)
       fail($sformatf("step: got %p, expected %p", got, e));
@@ -1028,6 +1071,11 @@ module pnp_seq_tb;
     end
   end
 
+  // Passes of one accumulation
+  function automatic int passes_of(input shape_t sh);
+    return sets_per_ob(sh) * geo_of(sh).taps;
+  endfunction
+
   // One step against the enumeration of the specification
   task automatic check_step(input step_t st);
     retire_t r;
@@ -1081,6 +1129,9 @@ module pnp_seq_tb;
       if (sh.mode == MODE_DW) begin
         cur_ob = pair;
         cur_ib = pair;
+      end else if (sh.sparse) begin
+        cur_ob = pair / g.np;
+        cur_ib = 2 * (pair % g.np);
       end else begin
         cur_ob = pair / g.ib;
         cur_ib = pair % g.ib;
@@ -1116,8 +1167,20 @@ module pnp_seq_tb;
       cb = int'((il.ext_addr - desc_tab[layer].in_addr) / desc_tab[layer].in_plane_pitch) + plane;
       if (cb != cur_ib)
         fail($sformatf("input block %0d read with weights of block %0d", cb, cur_ib));
-      if (st.lane_mask != ((cb == g.ib - 1 && sh.in_c % 8 != 0) ? 8'((1 << (sh.in_c % 8)) - 1) : 8'hFF))
-        fail("lane mask");
+      if (st.lane_mask != lanes_of(sh, cb)) fail("lane mask");
+
+      // Second block of a sparse pair: the next plane of the same region, no lanes past IB
+      if (sh.sparse) begin
+        if (!st.sparse || !cur_kreq.sparse) fail("sparse layer with a dense step or request");
+        if (st.pair_base != 16'(st.plane_base + il.sp.plane_pitch)) fail("pair plane address");
+        if (st.pair_mask != lanes_of(sh, cb + 1)) fail("pair lane mask");
+        if (cb + 1 < g.ib && plane + 1 >= il.planes) fail("pair plane outside the IN region");
+        if (cur_kreq.tap != 0 || cur_kreq.round != 0 || st.round != 0)
+          fail("sparse request or step with a tap or round");
+      end else if (st.sparse || st.pair_base != 0 || st.pair_mask != 0 || cur_kreq.sparse ||
+                   cur_kreq.pair_mask != 0) begin
+        fail("dense step or request with sparse fields");
+      end
 
       // Tile origin from the window position
       img_x = int'(il.x0) + int'(st.ix);
@@ -1151,6 +1214,7 @@ module pnp_seq_tb;
         got.idx = layer;
         got.ob  = cur_ob;
         got.ib  = cur_ib;
+        got.ib2 = (sh.sparse && st.pair_mask != 0) ? cb + 1 : -1;
         got.tap = cur_tap;
         got.x   = x;
         got.y   = y;
@@ -1169,10 +1233,10 @@ module pnp_seq_tb;
       end
       if (cur_pass_tiles == 0) begin
         if (cur_kreq.sum_clear != (acc[st.buffer].passes.size() == 0)) fail("sum_clear mark");
-        if (cur_kreq.sum_last != (acc[st.buffer].passes.size() ==
-                                  ((sh.mode == MODE_DW) ? 1 : g.ib) * g.taps - 1))
+        if (cur_kreq.sum_last != (acc[st.buffer].passes.size() == passes_of(sh) - 1))
           fail("sum_last mark");
         if (cur_kreq.in_mask != st.lane_mask) fail("kernel request input mask");
+        if (cur_kreq.pair_mask != st.pair_mask) fail("kernel request pair mask");
         if (longint'(cur_kreq.word) * 32 + g.pair_bytes > longint'(wgt_load[cur_kreq.half].lin_words) * 32)
           fail("pass reads past its weight load");
       end
@@ -1246,11 +1310,17 @@ module pnp_seq_tb;
           if ((int'(t.y0) + g.p) % (g.s * g.th) != 0) fail("input rows off the tile grid");
           if (int'(t.rows) < g.k || (int'(t.rows) - g.k) % (g.s * g.th) != g.s * g.th - g.s)
             fail("input row count");
-          if ((!runs_stream(sh) || keeps_input(sh, d)) &&
-              (int'(t.y0) + g.p) % (g.s * g.th * sh.band_rows) != 0)
+          if ((!runs_stream(
+                  sh
+              ) || keeps_input(
+                  sh, d
+              )) && (int'(t.y0) + g.p) % (g.s * g.th * sh.band_rows) != 0)
             fail("input band start");
-          if ((!runs_stream(sh) || keeps_input(sh, d)) && sh.mode != MODE_DW &&
-              (t.planes != g.ib || t.ext_addr != d.in_addr))
+          if ((!runs_stream(
+                  sh
+              ) || keeps_input(
+                  sh, d
+              )) && sh.mode != MODE_DW && (t.planes != g.ib || t.ext_addr != d.in_addr))
             fail("input band planes");
           if (runs_stream(sh) && !keeps_input(sh, d) && t.planes > sh.blocks)
             fail("input chunk planes");
@@ -1273,7 +1343,7 @@ module pnp_seq_tb;
     d = desc_tab[j.desc_idx];
     mask = (ob == g.ob - 1 && sh.out_c % 8 != 0) ? 8'((1 << (sh.out_c % 8)) - 1) : 8'hFF;
     if (j.out_mask != mask) fail("job output mask");
-    if (j.mode != mode_e'(sh.mode) || j.stride2 != sh.s2) fail("job mode");
+    if (j.mode != mode_e'(sh.mode) || j.stride2 != sh.s2 || j.sparse != sh.sparse) fail("job mode");
     if (j.pool_pairs != (sh.pool != 0 && g.direct)) fail("job pooling pairs");
     if (j.out_region.base != d.out_base[j.out_half] || j.out_region.row_pitch != d.out_rp)
       fail("job output region");
@@ -1287,7 +1357,7 @@ module pnp_seq_tb;
   // Accumulation complete: its passes and its tiles
   task automatic finish_acc(input logic b, input shape_t sh, input geo_t g);
     int want;
-    want = ((sh.mode == MODE_DW) ? 1 : g.ib) * g.taps;
+    want = passes_of(sh);
     check_job(acc[b].job, acc[b].ob, sh, g);
     if (acc[b].passes.size() != want)
       fail($sformatf("accumulation has %0d passes, expected %0d", acc[b].passes.size(), want));
@@ -1372,8 +1442,9 @@ module pnp_seq_tb;
     $display("layer %0d: stream %0d, kept input %0d, %0d input loads of %0d pixel blocks", idx,
              runs_stream(sh), keeps_input(sh, desc_tab[idx]), in_loads[idx], in_blocks[idx]);
     if (model_on && exp_in_loads.exists(idx) && in_loads[idx] != exp_in_loads[idx])
-      fail($sformatf("layer %0d: %0d input loads, the model gives %0d", idx, in_loads[idx],
-                     exp_in_loads[idx]));
+      fail($sformatf(
+           "layer %0d: %0d input loads, the model gives %0d", idx, in_loads[idx], exp_in_loads[idx]
+           ));
   endtask
 
   function automatic shape_t mk(input int mode, input int in_w, input int in_h, input int in_c,
@@ -1569,7 +1640,7 @@ module pnp_seq_tb;
 
   // KEEP clear on layers whose input would fit: the input rows still load with each chunk
   task automatic test_keep_clear();
-    shape_t l  [$];
+    shape_t l[$];
     shape_t sh;
     int base;
 
@@ -1650,7 +1721,7 @@ module pnp_seq_tb;
 
   // Layouts at the edge of room for IB planes, and streaming descriptors the checks refuse
   task automatic test_keep_edge();
-    shape_t l  [$];
+    shape_t l[$];
     shape_t bad[$];
     int want[$];
     shape_t sh;
@@ -1824,9 +1895,10 @@ module pnp_seq_tb;
     l.push_back(sh);
     base = done_count;
     run_layers(l);
-    $display("deep layer 7x7x%0d to %0d, two chunks of %0d: %0d input loads of %0d pixel blocks per chunk, %0d loads of %0d pixel blocks kept",
-             sh.in_c, sh.out_c, sh.in_c / 16, in_loads[base], in_blocks[base], in_loads[base+1],
-             in_blocks[base+1]);
+    $display(
+        "deep layer 7x7x%0d to %0d, two chunks of %0d: %0d input loads of %0d pixel blocks per chunk, %0d loads of %0d pixel blocks kept",
+        sh.in_c, sh.out_c, sh.in_c / 16, in_loads[base], in_blocks[base], in_loads[base+1],
+        in_blocks[base+1]);
     if (in_loads[base+1] != 1 || in_blocks[base+1] != sh.in_c / 8 * 10 * 10)
       fail("kept input loaded more than once");
   endtask
@@ -2221,6 +2293,7 @@ module pnp_seq_tb;
     do begin
       sh = '{default: 0};
       sh.mode = $urandom % 6;
+      if (random_sparse && ($urandom % 2 == 0)) sh.mode = MODE_WINO2;
       sh.fp16 = (sh.mode == MODE_WINO4) ? 1 : (($urandom % 4) == 0);
       sh.s2 = (sh.mode == MODE_DIRECT || sh.mode == MODE_DW || sh.mode == MODE_CONV1) ?
           ($urandom % 3 == 0) : 0;
@@ -2236,6 +2309,11 @@ module pnp_seq_tb;
       sh.keep = ($urandom % 2 == 0);
       sh.blocks = 1 + $urandom % 4;
       g = geo_of(sh);
+
+      // Sparse streaming chunks hold whole pairs
+      if (random_sparse && sh.mode == MODE_WINO2 && !sh.fp16 && !sh.s2 && ($urandom % 4 != 0))
+        sh.sparse = 1;
+      if (sh.sparse && sh.stream && sh.blocks % 2 == 1 && sh.blocks < g.ib) sh.blocks++;
 
       // KEEP in a streaming layer needs room for IB planes
       if (sh.keep && runs_stream(sh)) sh.in_room = 1;
@@ -2259,9 +2337,9 @@ module pnp_seq_tb;
       shape_t sh;
       sh = random_shape();
       $display(
-          "random layer %0d: mode %0d fp16 %0d stride %0d pad %0d pool %0d res %0d stream %0d keep %0d, %0dx%0d, %0d to %0d, band %0d, blocks %0d, strip %0d",
-          n, sh.mode, sh.fp16, sh.s2 + 1, sh.pad, sh.pool, sh.res, sh.stream, sh.keep, sh.in_w,
-          sh.in_h, sh.in_c, sh.out_c, sh.band_rows, sh.blocks, sh.strip);
+          "random layer %0d: mode %0d fp16 %0d stride %0d pad %0d pool %0d res %0d stream %0d keep %0d sparse %0d, %0dx%0d, %0d to %0d, band %0d, blocks %0d, strip %0d",
+          n, sh.mode, sh.fp16, sh.s2 + 1, sh.pad, sh.pool, sh.res, sh.stream, sh.keep, sh.sparse,
+          sh.in_w, sh.in_h, sh.in_c, sh.out_c, sh.band_rows, sh.blocks, sh.strip);
       l.push_back(sh);
     end
     run_layers(l);
@@ -2319,6 +2397,200 @@ module pnp_seq_tb;
     sh.strip = 4;
     sh.res = 1;
     sh.region_start = 65536 - region_words(sh);
+    l.push_back(sh);
+    run_layers(l);
+  endtask
+
+  // Sparse F(2x2) shape
+  function automatic shape_t sparse_shape(input int in_w, input int in_h, input int in_c,
+                                          input int out_c, input int band_rows, input int blocks);
+    shape_t sh;
+    sh = mk(MODE_WINO2, in_w, in_h, in_c, out_c, 1, 0, band_rows, blocks);
+    sh.sparse = 1;
+    return sh;
+  endfunction
+
+  // SPARSE: pairs in both loop orders, KEEP set and clear, odd and even IB, balanced
+  // chunks of whole pairs, strips, residual and pooling, and dense layers in between
+  task automatic test_sparse();
+    shape_t l[$];
+    shape_t sh;
+    int base;
+
+    // Resident order: one pair, odd IB with a partial last block, IB 1, two weight groups
+    l.push_back(sparse_shape(14, 14, 16, 16, 2, 2));
+    l.push_back(sparse_shape(11, 9, 37, 20, 2, 2));
+    l.push_back(sparse_shape(9, 7, 5, 8, 1, 1));
+    l.push_back(sparse_shape(20, 6, 24, 40, 1, 3));
+
+    // Streaming order, KEEP set: IB 20 with BLOCKS 8 gives 4, 3 and 3 pairs
+    sh = sparse_shape(9, 9, 160, 16, 2, 8);
+    sh.stream = 1;
+    sh.keep = 1;
+    sh.in_room = 1;
+    l.push_back(sh);
+
+    // The same with KEEP clear, so each chunk loads 8, 6 and 6 blocks
+    sh.keep = 0;
+    sh.in_room = 0;
+    l.push_back(sh);
+
+    // BLOCKS 2 and 4 at even and odd IB, KEEP set and clear
+    sh = sparse_shape(10, 6, 32, 16, 2, 2);
+    sh.stream = 1;
+    l.push_back(sh);
+    sh = sparse_shape(10, 6, 37, 16, 2, 2);
+    sh.stream = 1;
+    l.push_back(sh);
+    sh.keep = 1;
+    sh.in_room = 1;
+    l.push_back(sh);
+    sh = sparse_shape(12, 5, 48, 8, 1, 4);
+    sh.stream = 1;
+    l.push_back(sh);
+    sh = sparse_shape(12, 5, 53, 8, 1, 4);
+    sh.stream = 1;
+    l.push_back(sh);
+    sh.keep = 1;
+    sh.in_room = 1;
+    sh.res = 1;
+    l.push_back(sh);
+
+    // Odd BLOCKS that cover IB: one chunk
+    sh = sparse_shape(8, 6, 24, 16, 2, 3);
+    sh.stream = 1;
+    l.push_back(sh);
+    sh = sparse_shape(8, 6, 40, 8, 1, 7);
+    sh.stream = 1;
+    sh.keep = 1;
+    sh.in_room = 1;
+    l.push_back(sh);
+
+    // Strips in both orders, residual and pooling, row segments
+    sh = sparse_shape(22, 12, 24, 16, 2, 2);
+    sh.strip = 4;
+    sh.res = 1;
+    sh.pool = 1;
+    l.push_back(sh);
+    sh = sparse_shape(30, 7, 40, 16, 1, 2);
+    sh.strip = 6;
+    sh.stream = 1;
+    l.push_back(sh);
+    sh = sparse_shape(140, 3, 16, 8, 1, 1);
+    l.push_back(sh);
+
+    // Dense layers between sparse ones, with no fence
+    l.push_back(mk(MODE_WINO2, 14, 14, 24, 16, 1, 0, 2, 2));
+    l.push_back(sparse_shape(14, 14, 24, 16, 2, 2));
+    l.push_back(mk(MODE_DIRECT, 12, 5, 24, 16, 1, 0, 2, 2));
+    l.push_back(sparse_shape(7, 5, 13, 8, 1, 1));
+    l[l.size()-1].pad = 0;
+
+    // Alternate halves of the scratchpad, so that neighbours run side by side
+    foreach (l[n]) begin
+      if (region_words(l[n]) >= 32000) fail($sformatf("sparse layer %0d too large", n));
+      l[n].region_start = (n % 2) ? 32768 : 0;
+    end
+    base = done_count;
+    run_layers(l);
+    foreach (l[n]) begin
+      if (l[n].keep && l[n].stream && !keeps_input(l[n], desc_tab[base+n]))
+        fail($sformatf("layer %0d: input not kept", base + n));
+    end
+  endtask
+
+  // SPARSE descriptors that the checks refuse, and the weight-buffer fit in sets
+  task automatic test_sparse_invalid();
+    shape_t bad[$];
+    int want[$];
+    shape_t l[$];
+    shape_t sh;
+
+    // Check 2: SPARSE with FP16 or a mode other than F(2x2), also with STRIDE2
+    sh = sparse_shape(18, 10, 8, 8, 1, 1);
+    sh.mode = MODE_WINO4;
+    sh.fp16 = 1;
+    bad.push_back(sh);
+    want.push_back(INV_FMT_MODE);
+    sh.fp16 = 0;
+    bad.push_back(sh);
+    want.push_back(INV_FMT_MODE);
+    sh = sparse_shape(18, 10, 8, 8, 1, 1);
+    sh.fp16 = 1;
+    bad.push_back(sh);
+    want.push_back(INV_FMT_MODE);
+    sh = sparse_shape(18, 10, 8, 8, 2, 1);
+    sh.mode = MODE_DIRECT;
+    bad.push_back(sh);
+    want.push_back(INV_FMT_MODE);
+    sh.s2 = 1;
+    bad.push_back(sh);
+    want.push_back(INV_FMT_MODE);
+    sh = sparse_shape(18, 10, 16, 16, 2, 1);
+    sh.mode = MODE_DW;
+    bad.push_back(sh);
+    want.push_back(INV_FMT_MODE);
+    sh = sparse_shape(18, 10, 16, 16, 2, 1);
+    sh.mode = MODE_CONV1;
+    sh.pad = 0;
+    bad.push_back(sh);
+    want.push_back(INV_FMT_MODE);
+    sh = sparse_shape(40, 1, 16, 16, 1, 1);
+    sh.mode = MODE_MATMUL;
+    sh.pad = 0;
+    bad.push_back(sh);
+    want.push_back(INV_FMT_MODE);
+
+    // Check 3: SPARSE with STRIDE2
+    sh = sparse_shape(20, 14, 16, 16, 2, 1);
+    sh.s2 = 1;
+    bad.push_back(sh);
+    want.push_back(INV_STRIDE_MODE);
+
+    // Check 9: odd BLOCKS below IB in the streaming order, at IB 4 and 5
+    for (int c = 0; c < 4; c++) begin
+      sh = sparse_shape(10, 6, (c < 2) ? 32 : 37, 8, 1, (c % 2) ? 3 : 1);
+      sh.stream = 1;
+      bad.push_back(sh);
+      want.push_back(INV_BLOCKS);
+    end
+    sh = sparse_shape(10, 6, 37, 8, 1, 3);
+    sh.stream = 1;
+    sh.keep = 1;
+    sh.in_room = 1;
+    bad.push_back(sh);
+    want.push_back(INV_BLOCKS);
+
+    // Check 12: 79 sets in a resident group or a streaming chunk, against 78 that fit
+    sh = sparse_shape(4, 2, 1249, 8, 1, 1);
+    bad.push_back(sh);
+    want.push_back(INV_GROUP_FIT);
+    sh = sparse_shape(4, 2, 1264, 8, 1, 158);
+    sh.stream = 1;
+    bad.push_back(sh);
+    want.push_back(INV_GROUP_FIT);
+    sh = sparse_shape(4, 2, 1256, 8, 1, 157);
+    sh.stream = 1;
+    bad.push_back(sh);
+    want.push_back(INV_GROUP_FIT);
+    foreach (bad[n])
+      expect_invalid(400 + n, bad[n], desc_of(bad[n], 0), want[n], $sformatf("SPARSE case %0d", n));
+    repeat (100) @(posedge clk);
+    if (!idle) fail("not idle after the invalid descriptors");
+
+    // The fitting edge and the BLOCKS values that the checks accept, run in full
+    l.push_back(sparse_shape(4, 2, 1241, 8, 1, 1));
+    l.push_back(sparse_shape(4, 2, 208, 48, 1, 6));
+    sh = sparse_shape(4, 2, 1264, 8, 1, 156);
+    sh.stream = 1;
+    l.push_back(sh);
+    sh = sparse_shape(10, 6, 37, 8, 1, 3);
+    l.push_back(sh);
+    sh = sparse_shape(10, 6, 37, 8, 1, 5);
+    sh.stream = 1;
+    l.push_back(sh);
+    sh = sparse_shape(10, 6, 5, 8, 1, 1);
+    sh.stream = 1;
     l.push_back(sh);
     run_layers(l);
   endtask
@@ -2494,6 +2766,7 @@ module pnp_seq_tb;
     fp_strip = $test$plusargs("fp_strip");
     keep_room = $test$plusargs("keep");
     random_s2 = $test$plusargs("s2w");
+    random_sparse = $test$plusargs("sparse");
     if (!$value$plusargs("test=%s", name)) name = "shapes";
     rst_n = 1'b0;
     abort = 1'b0;
@@ -2544,6 +2817,8 @@ module pnp_seq_tb;
       "strip": test_strip();
       "fp16": test_fp16();
       "format": test_format();
+      "sparse": test_sparse();
+      "sparse_invalid": test_sparse_invalid();
       default: fail({"unknown test ", name});
     endcase
     if (errors == 0) $display("TEST PASSED");
