@@ -72,7 +72,7 @@ module pnp_seq_tb;
   // Random layers that include stride-2 F(2x2)
   int random_s2;
 
-  // Random layers that include SPARSE
+  // Random layers that include SPARSE, and sparse layers to drop, abort and reset
   int random_sparse;
 
 
@@ -1824,7 +1824,9 @@ module pnp_seq_tb;
     while (1) begin
       @(posedge clk);
       if (load_valid && load_ready && load.desc_idx == 1 && load.kind == TASK_LOAD_WGT &&
-          ((load.ext_addr - WGT_ADDR) / gb.pair_bytes) % gb.ib != 0) begin
+          ((load.ext_addr - WGT_ADDR) / gb.pair_bytes) % sets_per_ob(
+              b
+          ) != 0) begin
         if (seen == nth) break;
         seen++;
       end
@@ -2615,6 +2617,14 @@ module pnp_seq_tb;
     sh.in_room = keep_room;
     sh.keep = keep_room;
     if (fp_strip) sh = fp_strip_shape();
+
+    // Sparse: IB 5 in three chunks of one pair, the last of one block
+    if (random_sparse) begin
+      sh = sparse_shape(12, 5, 40, 16, 1, 2);
+      sh.stream = 1;
+      sh.in_room = keep_room;
+      sh.keep = keep_room;
+    end
     return sh;
   endfunction
 
@@ -2626,6 +2636,7 @@ module pnp_seq_tb;
       sh.fp16  = 1;
       sh.strip = 2;
     end
+    if (random_sparse) sh.sparse = 1;
     return sh;
   endfunction
 
