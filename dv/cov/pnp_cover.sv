@@ -95,6 +95,13 @@ module pnp_cover
         (DIM_W + 1)'(i_layer_desc.strip_tiles) < wino_s2_tile_cols;
   end
 
+  // Sparse layer at its start
+  logic sparse_start;
+  logic [DIM_W-3:0] sparse_ib;
+
+  assign sparse_start = i_layer_start && i_layer_desc.sparse;
+  assign sparse_ib = (DIM_W - 2)'((i_layer_desc.in_c + DIM_W'(7)) >> 3);
+
   // Newest started layer, for events while it is in flight
   logic wino_s2_layer_r;
   logic wino_s2_layer_nxt;
@@ -102,15 +109,43 @@ module pnp_cover
   logic spad_out_nxt;
   logic [SPAD_BYTE_W-1:0] spad_out_addr_r;
   logic [SPAD_BYTE_W-1:0] spad_out_addr_nxt;
+  logic prev_valid_r;
+  logic prev_valid_nxt;
+  logic prev_sparse_r;
+  logic prev_sparse_nxt;
+  logic prev_dense_f2_r;
+  logic prev_dense_f2_nxt;
+  logic prev_direct_r;
+  logic prev_direct_nxt;
+  logic prev_fp16_r;
+  logic prev_fp16_nxt;
+
+  // Kind of the starting layer
+  logic start_dense_f2;
+  logic start_direct;
+
+  assign start_dense_f2 = i_layer_desc.mode == MODE_WINO2 && !i_layer_desc.fp16 &&
+      !i_layer_desc.stride2 && !i_layer_desc.sparse;
+  assign start_direct = i_layer_desc.mode == MODE_DIRECT && !i_layer_desc.fp16;
 
   always_comb begin
     wino_s2_layer_nxt = wino_s2_layer_r;
     spad_out_nxt = spad_out_r;
     spad_out_addr_nxt = spad_out_addr_r;
+    prev_valid_nxt = prev_valid_r;
+    prev_sparse_nxt = prev_sparse_r;
+    prev_dense_f2_nxt = prev_dense_f2_r;
+    prev_direct_nxt = prev_direct_r;
+    prev_fp16_nxt = prev_fp16_r;
     if (i_layer_start) begin
       wino_s2_layer_nxt = i_layer_desc.mode == MODE_WINO2 && i_layer_desc.stride2;
       spad_out_nxt = i_layer_desc.dst_spad;
       spad_out_addr_nxt = i_layer_desc.out_addr[SPAD_BYTE_W-1:0];
+      prev_valid_nxt = 1'b1;
+      prev_sparse_nxt = i_layer_desc.sparse;
+      prev_dense_f2_nxt = start_dense_f2;
+      prev_direct_nxt = start_direct;
+      prev_fp16_nxt = i_layer_desc.fp16;
     end
   end
 
@@ -119,12 +154,27 @@ module pnp_cover
       wino_s2_layer_r <= 1'b0;
       spad_out_r <= 1'b0;
       spad_out_addr_r <= '0;
+      prev_valid_r <= 1'b0;
+      prev_sparse_r <= 1'b0;
+      prev_dense_f2_r <= 1'b0;
+      prev_direct_r <= 1'b0;
+      prev_fp16_r <= 1'b0;
     end else begin
       wino_s2_layer_r <= wino_s2_layer_nxt;
       spad_out_r <= spad_out_nxt;
       spad_out_addr_r <= spad_out_addr_nxt;
+      prev_valid_r <= prev_valid_nxt;
+      prev_sparse_r <= prev_sparse_nxt;
+      prev_dense_f2_r <= prev_dense_f2_nxt;
+      prev_direct_r <= prev_direct_nxt;
+      prev_fp16_r <= prev_fp16_nxt;
     end
   end
+
+  // A layer that starts without fence while the layer before it is still in flight
+  logic unfenced_start;
+
+  assign unfenced_start = i_layer_start && !i_layer_desc.fence && prev_valid_r && !i_seq_idle;
 
   // Stride-2 Winograd layer in flight
   logic wino_s2_busy;
@@ -230,6 +280,53 @@ module pnp_cover
       ERR_WR_SLVERR, ERR_WR_DECERR});
   c_stride2_wino2_reset :
   cover property (@(posedge i_clk) (i_rst_n && wino_s2_busy) ##1 !i_rst_n);
+
+  // Sparse Winograd-domain weights
+  c_sparse_resident :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) sparse_start && !i_layer_cfg.stream);
+  c_sparse_stream :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      sparse_start && i_layer_cfg.stream && !i_layer_cfg.keep);
+  c_sparse_stream_keep :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      sparse_start && i_layer_cfg.stream && i_layer_cfg.keep);
+  c_sparse_odd_ib :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) sparse_start && sparse_ib[0]);
+  c_sparse_stream_odd_ib :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      sparse_start && i_layer_cfg.stream && sparse_ib[0] && sparse_ib != (DIM_W - 2)'(1));
+  c_sparse_after_dense_f2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      unfenced_start && i_layer_desc.sparse && prev_dense_f2_r);
+  c_sparse_after_direct :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      unfenced_start && i_layer_desc.sparse && prev_direct_r);
+  c_sparse_after_fp16 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      unfenced_start && i_layer_desc.sparse && prev_fp16_r);
+  c_dense_f2_after_sparse :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      unfenced_start && start_dense_f2 && prev_sparse_r);
+  c_direct_after_sparse :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      unfenced_start && start_direct && prev_sparse_r);
+  c_fp16_after_sparse :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      unfenced_start && i_layer_desc.fp16 && prev_sparse_r);
+
+  // Sparse descriptors refused, read from the tiler's descriptor input
+  c_sparse_invalid_fmt_mode :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inval_valid && i_inval_code == INV_FMT_MODE && i_layer_desc.sparse);
+  c_sparse_invalid_stride_mode :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inval_valid && i_inval_code == INV_STRIDE_MODE && i_layer_desc.sparse);
+  c_sparse_invalid_blocks :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inval_valid && i_inval_code == INV_BLOCKS && i_layer_desc.sparse);
+  c_sparse_invalid_group_fit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inval_valid && i_inval_code == INV_GROUP_FIT && i_layer_desc.sparse);
 
   // Post-processing
   c_pool_max :
