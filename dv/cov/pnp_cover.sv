@@ -171,10 +171,19 @@ module pnp_cover
     end
   end
 
-  // A layer that starts without fence while the layer before it is still in flight
+  // A layer that starts without fence while the layer before it still holds a slot.
+  // The sequencer is never idle at a start, so only the slots show an older layer in flight.
+  logic slots_held;
   logic unfenced_start;
 
-  assign unfenced_start = i_layer_start && !i_layer_desc.fence && prev_valid_r && !i_seq_idle;
+  always_comb begin
+    slots_held = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slots_held |= i_slot_state[slot] != SLOT_FREE;
+    end
+  end
+
+  assign unfenced_start = i_layer_start && !i_layer_desc.fence && prev_valid_r && slots_held;
 
   // Stride-2 Winograd layer in flight
   logic wino_s2_busy;
