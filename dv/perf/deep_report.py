@@ -92,6 +92,13 @@ def main():
         print("%-32s %-9s %9d %9d %9d %6.2f%% %11d %10d %6.2f %8d %9d %7d" % row)
     for note in notes:
         print(note)
+
+    # Set each SPARSE row against the dense F(2x2) row of the same layer
+    cycles_of = {row[0]: row[2] for row in rows}
+    for name, cycles in cycles_of.items():
+        dense = name[: -len("_sparse")] + "_f2" if name.endswith("_sparse") else None
+        if dense in cycles_of:
+            print(f"{name}: {cycles / cycles_of[dense]:.3f} times the cycles of {dense}")
     if bad:
         return 1
     print("perf-deep: figures reported, no targets")

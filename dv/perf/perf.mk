@@ -26,9 +26,9 @@ PERF_COUNTERS = \
 	/^MAC busy: / { busy[n] = $$3; span[n] = $$5 } \
 	/^TEST PASSED/ { passed[n] = 1 }
 
-.PHONY: perf perf-targets perf-reported perf-stride2
+.PHONY: perf perf-targets perf-reported perf-stride2 perf-sparse
 
-perf: perf-targets perf-reported perf-stride2
+perf: perf-targets perf-reported perf-stride2 perf-sparse
 
 perf-targets:
 	@mkdir -p $(PERF_DIR)
@@ -162,12 +162,61 @@ perf-stride2:
 	  }' $(PERF_S2_DIR)/test/$(PERF_S2_DIRECT).s1.log $(PERF_S2_DIR)/test/$(PERF_S2_F2).s1.log \
 	  $(PERF_S2_DIR)/test/$(PERF_S2_FP16).s1.log $(PERF_S2_DIR)/test/$(PERF_S2_PITCH4).s1.log
 
+# SPARSE figures: the 56x56x64-to-64 INT8 F(2x2) layer with every odd input block
+# zero, dense and in its twin as SPARSE sets with every pair pruned, on the same
+# data and expected bytes, and the same layer size in SPARSE with BAND_ROWS 1,
+# whose 28-tile passes are shorter than a set's fill. The aims are printed beside
+# the figures, and only a run that fails or prints no counters fails the target.
+PERF_SP_DENSE := measure_sparse_56x56_f2
+PERF_SP_SPARSE := measure_sparse_56x56_f2_sparse
+PERF_SP_BAND1 := sparse_band1_56
+PERF_SP_BUSY_AIM := 90
+PERF_SP_RATIO_AIM := 0.62
+PERF_SP_DIR := $(PERF_DIR)/sparse
+
+perf-sparse:
+	@mkdir -p $(PERF_SP_DIR)
+	@echo "perf-sparse: generating $(PERF_SP_DENSE), $(PERF_SP_SPARSE) and $(PERF_SP_BAND1) into $(PERF_SP_DIR)/cases"
+	$(PYTHON) dv/model/gen_case.py --out $(PERF_SP_DIR)/cases dv/tests/cases/perf/$(PERF_SP_DENSE).json \
+		dv/tests/cases/$(PERF_SP_BAND1).json
+	@printf '%s | dv/tb/tb_top.f | tb_top | pnp_top | 1 | +case=$(PERF_SP_DIR)/cases/%s\n' \
+		$(PERF_SP_DENSE) $(PERF_SP_DENSE) $(PERF_SP_SPARSE) $(PERF_SP_SPARSE) $(PERF_SP_BAND1) $(PERF_SP_BAND1) \
+		> $(PERF_SP_DIR)/perf.list
+	@echo "perf-sparse: running the three cases with seed 1"
+	-SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/run_tests.py --lists $(PERF_SP_DIR)/perf.list --known /dev/null \
+		--out $(PERF_SP_DIR)/test --timeout 7200
+	@echo "perf-sparse: reading the figures from $(PERF_SP_DIR)/test"
+	@awk -v busy_aim=$(PERF_SP_BUSY_AIM) -v ratio_aim=$(PERF_SP_RATIO_AIM) ' \
+	  $(PERF_COUNTERS) \
+	  END { \
+	    bad = 0; \
+	    if (n != 3) { print "perf-sparse: FAILED: expected three logs, read " n; exit 1 } \
+	    printf "%-34s %10s %10s %10s %11s\n", "case", "cycles", "MAC_BUSY", "span", "busy share"; \
+	    for (i = 1; i <= 3; i++) { \
+	      if (!(i in passed) || !(i in cycle_lo) || !(i in cycle_hi) || !(i in count_lo) || !(i in count_hi) || \
+	          !(i in busy) || span[i] + 0 == 0) { \
+	        print "perf-sparse: FAILED: " name[i] " did not pass or printed no counters"; bad = 1; continue \
+	      } \
+	      cycles[i] = cycle_hi[i] * 4294967296 + cycle_lo[i]; \
+	      share[i] = 100 * busy[i] / span[i]; \
+	      printf "%-34s %10d %10d %10d %10.2f%%\n", name[i], cycles[i], count_hi[i] * 4294967296 + count_lo[i], span[i], share[i]; \
+	    } \
+	    if (bad) exit 1; \
+	    ratio = cycles[2] / cycles[1]; \
+	    printf "SPARSE busy share %.2f%%, aim at least %d%%: %s\n", share[2], busy_aim, (share[2] >= busy_aim ? "met" : "missed"); \
+	    printf "SPARSE to dense F(2x2) cycles %.3f, aim at most %.2f: %s\n", ratio, ratio_aim, (ratio <= ratio_aim ? "met" : "missed"); \
+	    printf "SPARSE with BAND_ROWS 1: busy share %.2f%%, %.3f times the dense cycles\n", share[3], cycles[3] / cycles[1]; \
+	    print "perf-sparse: figures reported against the aims" \
+	  }' $(PERF_SP_DIR)/test/$(PERF_SP_DENSE).s1.log $(PERF_SP_DIR)/test/$(PERF_SP_SPARSE).s1.log \
+	  $(PERF_SP_DIR)/test/$(PERF_SP_BAND1).s1.log
+
 # Deep layers in INT8 F(2x2) and direct, two chained layers, the 7x7x512 layer
-# in the streaming order beside its resident run, and the 14x14x512-to-7x7x512
+# in the streaming order beside its resident run, the 14x14x256 and 7x7x512
+# layers in SPARSE beside their dense runs, and the 14x14x512-to-7x7x512
 # layer in stride-2 Winograd and direct stride 2. These runs take up to hours
 # each, so each can be picked alone with PERF_DEEP_CASES.
-PERF_DEEP := deep_int8_14x14_512_stride2_f2 deep_int8_14x14_512_stride2_direct deep_int8_28x28_128_f2 deep_int8_14x14_256_f2 deep_int8_14x14_256_chain_f2 \
-	deep_int8_7x7_512_f2 deep_int8_28x28_128_direct deep_int8_14x14_256_direct \
+PERF_DEEP := deep_int8_14x14_512_stride2_f2 deep_int8_14x14_512_stride2_direct deep_int8_28x28_128_f2 deep_int8_14x14_256_f2 deep_int8_14x14_256_sparse \
+	deep_int8_14x14_256_chain_f2 deep_int8_7x7_512_f2 deep_int8_7x7_512_sparse deep_int8_28x28_128_direct deep_int8_14x14_256_direct \
 	deep_int8_7x7_2048_f2 deep_int8_7x7_512_f2_stream deep_int8_7x7_512_direct deep_int8_7x7_2048_direct
 PERF_DEEP_CASES ?= $(PERF_DEEP)
 PERF_DEEP_JOBS ?= 2
