@@ -29,6 +29,7 @@ FIELDS = (
     ("dst_spad", 0, 15, 1, False),
     ("irq", 0, 16, 1, False),
     ("fence", 0, 17, 1, False),
+    ("sparse", 0, 18, 1, False),
     ("in_w", 1, 0, 16, False),
     ("in_h", 1, 16, 16, False),
     ("in_c", 2, 0, 16, False),
@@ -93,6 +94,7 @@ class Descriptor:
     dst_spad: int = 0
     irq: int = 0
     fence: int = 0
+    sparse: int = 0
     in_w: int = 1
     in_h: int = 1
     in_c: int = 1
@@ -187,6 +189,26 @@ class Descriptor:
     @property
     def ob(self):
         return ceil_div(self.out_c, spec.LANES)
+
+    @property
+    def input_pairs(self):
+        """NP, the pairs of input blocks that the sets of a SPARSE layer cover."""
+        return ceil_div(self.ib, 2)
+
+    @property
+    def weight_units(self):
+        """Weight blocks per output block: input blocks, SPARSE sets, or one in depthwise."""
+        if self.mode == spec.MODE_DEPTHWISE:
+            return 1
+        return self.input_pairs if self.sparse else self.ib
+
+    @property
+    def unit_bytes(self):
+        return spec.SPARSE_SET_BYTES if self.sparse else self.pair_bytes
+
+    @property
+    def weight_bytes(self):
+        return self.ob * self.weight_units * self.unit_bytes
 
     @property
     def winograd_s2(self):
@@ -370,17 +392,37 @@ class Descriptor:
         """Largest weight group or chunk: (weight bytes, parameter records)."""
         if self.streams:
             blocks = min(self.blocks, self.ib)
+            if self.sparse:
+                return ceil_div(blocks, 2) * spec.SPARSE_SET_BYTES, spec.LANES
             return blocks * self.pair_bytes, spec.LANES
         blocks = min(self.blocks, self.ob)
-        pairs = blocks if self.mode == spec.MODE_DEPTHWISE else blocks * self.ib
-        return pairs * self.pair_bytes, blocks * spec.LANES
+        return blocks * self.weight_units * self.unit_bytes, blocks * spec.LANES
+
+    def chunk_units(self):
+        """Weight blocks of each chunk of the streaming order, longer chunks first: input blocks, or pairs with SPARSE."""
+        if self.sparse:
+            units = self.input_pairs
+            count = 1 if self.blocks >= self.ib else ceil_div(units, max(self.blocks // 2, 1))
+        else:
+            units = self.ib
+            count = ceil_div(units, max(self.blocks, 1))
+        size, longer = divmod(units, count)
+        return [size + 1] * longer + [size] * (count - longer)
+
+    def chunk_blocks(self):
+        """Input blocks of each chunk; with SPARSE and an odd IB the last chunk has one block fewer than its pairs."""
+        units = self.chunk_units()
+        if not self.sparse:
+            return units
+        blocks = [2 * pairs for pairs in units]
+        blocks[-1] -= 2 * self.input_pairs - self.ib
+        return blocks
 
     def tile_steps(self):
-        """Tile steps of an INT8 layer: one per tile, pass and (output block, input block) pair."""
+        """Tile steps of an INT8 layer: one per tile, pass and weight block (a pair of input blocks in SPARSE)."""
         if self.fmt != spec.FMT_INT8:
             raise ValueError("tile steps are counted for INT8 layers only")
-        pairs = self.ob if self.mode == spec.MODE_DEPTHWISE else self.ob * self.ib
-        return self.tc * self.tr * pairs * self.passes
+        return self.tc * self.tr * self.ob * self.weight_units * self.passes
 
     def read_minimum(self):
         """Bytes and 32-byte beats that the layer must read at least.
@@ -388,9 +430,7 @@ class Descriptor:
         Weights, parameters and the residual count once. The input counts once, or once per output block in
         a streaming layer with KEEP clear, because each of its chunks loads its own input rows.
         """
-        beat = spec.AXI_BEAT_BYTES
-        pairs = self.ob if self.mode == spec.MODE_DEPTHWISE else self.ob * self.ib
-        spans = [(self.wgt_addr, pairs * self.pair_bytes), (self.par_addr, self.ob * spec.LANES * spec.PAR_RECORD_BYTES)]
+        spans = [(self.wgt_addr, self.weight_bytes), (self.par_addr, self.ob * spec.LANES * spec.PAR_RECORD_BYTES)]
         row_bytes = self.effective_w * self.pixel_bytes
         inputs = []
         if not self.src_spad:
@@ -414,7 +454,9 @@ class Descriptor:
             return spec.CHECK_MODE
         if self.mode == spec.MODE_F4 and self.fmt == spec.FMT_INT8:
             return spec.CHECK_FMT_MODE
-        if self.stride2 and self.mode in (spec.MODE_F4, spec.MODE_MATMUL):
+        if self.sparse and (self.fmt == spec.FMT_FP16 or self.mode != spec.MODE_F2):
+            return spec.CHECK_FMT_MODE
+        if self.stride2 and (self.mode in (spec.MODE_F4, spec.MODE_MATMUL) or self.sparse):
             return spec.CHECK_STRIDE_MODE
         if self.pad and self.mode in (spec.MODE_1X1, spec.MODE_MATMUL):
             return spec.CHECK_PAD_MODE
@@ -431,6 +473,8 @@ class Descriptor:
         if self.band_rows == 0 or (self.pooled and self.row_tile_mode and self.band_rows % 2):
             return spec.CHECK_BAND
         if self.blocks == 0 or (not self.streams and self.blocks > spec.MAX_BLOCKS_RESIDENT):
+            return spec.CHECK_BLOCKS
+        if self.sparse and self.streams and self.blocks % 2 and self.blocks < self.ib:
             return spec.CHECK_BLOCKS
         regions = self.regions()
         extents = {name: self.region_extent(region) for name, region in regions.items()}
