@@ -429,8 +429,7 @@ class Block:
         return True
 
     def weight_bytes(self, desc):
-        pairs = desc.ob if desc.mode == spec.MODE_DEPTHWISE else desc.ob * desc.ib
-        return pairs * desc.pair_bytes
+        return desc.weight_bytes
 
     def load_beats(self, desc):
         """Beats certainly read, and every beat that may be read, by the layer's loads."""

@@ -84,6 +84,19 @@ def layer_acc(desc, x, w):
     return conv_acc(desc, x, w)
 
 
+def int8_acc(desc, x, weights_raw):
+    """Step 1 and the weight sums of step 2, or of the SPARSE steps, from the raw weight bytes."""
+    if desc.sparse:
+        if desc.fmt != spec.FMT_INT8 or desc.mode != spec.MODE_F2 or desc.stride2:
+            raise ValueError("SPARSE runs in INT8 F(2x2) with stride 1 only")
+        # Imported here because sparse takes pad_input from this module
+        import sparse
+
+        return sparse.layer_acc(desc, x, weights_raw)
+    w = split_weights(desc, weights_raw)
+    return layer_acc(desc, x, w), weight_sums(desc, w)
+
+
 def weight_sums(desc, w):
     if desc.mode == spec.MODE_DEPTHWISE:
         return w.sum(axis=(1, 2))
@@ -91,12 +104,18 @@ def weight_sums(desc, w):
 
 
 def preactivation_int8(desc, acc, wsum, params, res=None):
-    """Steps 2 to 4 on int64 [OUT_C, OUT_H, OUT_W]; returns y before the activation."""
+    """Steps 2 to 4 on int64 [OUT_C, OUT_H, OUT_W]; returns y before the activation.
+
+    A SPARSE layer's acc and wsum carry the factor of four of its Winograd-domain weights, so its
+    correction takes four times the bias and zero-point term and its shift is two places longer.
+    """
     bias, mult, shift = params
     column = (slice(None), None, None)
-    t = acc.astype(object) - desc.zp_in * wsum.astype(object)[column] + bias.astype(object)[column]
+    scale = 4 if desc.sparse else 1
+    extra = 2 if desc.sparse else 0
+    t = acc.astype(object) - scale * desc.zp_in * wsum.astype(object)[column] + scale * bias.astype(object)[column]
     t = sat32(t)
-    y = sat32(round_shift(t * mult.astype(object)[column], shift.astype(object)[column]))
+    y = sat32(round_shift(t * mult.astype(object)[column], shift.astype(object)[column] + extra))
     if desc.res:
         r = (res[: desc.out_c].astype(object) - desc.zp_res) * desc.res_mult
         y = sat32(y + round_shift(r, desc.res_shift))
@@ -130,10 +149,8 @@ def run_int8(desc, x, weights_raw, params_raw, res=None):
     x holds every input lane [IB*8, IN_H, IN_W]; lanes at or beyond IN_C are ignored.
     res holds the residual [OB*8, OUT_H, OUT_W] when RES is set.
     """
-    w = split_weights(desc, weights_raw)
-    params = split_params(desc, params_raw)
-    acc = layer_acc(desc, x, w)
-    q = postprocess_int8(desc, acc, weight_sums(desc, w), params, res)
+    acc, wsum = int8_acc(desc, x, weights_raw)
+    q = postprocess_int8(desc, acc, wsum, split_params(desc, params_raw), res)
     if desc.pooled:
         q = pool_int8(desc, q)
     out = np.zeros((desc.ob * spec.LANES,) + q.shape[1:], dtype=np.int64)
@@ -146,14 +163,16 @@ def below_zero(desc, x, weights_raw, params_raw, res=None):
     if desc.fmt == spec.FMT_FP16:
         t = fp_layer.preactivation(desc, x, weights_raw, params_raw, res)
         return int(np.count_nonzero(t < 0))
-    w = split_weights(desc, weights_raw)
-    y = preactivation_int8(desc, layer_acc(desc, x, w), weight_sums(desc, w), split_params(desc, params_raw), res)
+    acc, wsum = int8_acc(desc, x, weights_raw)
+    y = preactivation_int8(desc, acc, wsum, split_params(desc, params_raw), res)
     return int(np.count_nonzero(y < 0))
 
 
 def run_layer(desc, x, weights_raw, params_raw, res=None):
     """Output of one layer: INT8 values, or FP16 bits (uint16) in an FP16 layer."""
     if desc.fmt == spec.FMT_FP16:
+        if desc.sparse:
+            raise ValueError("SPARSE runs in INT8 only")
         return fp_layer.run_fp16(desc, x, weights_raw, params_raw, res)
     if desc.mode == spec.MODE_F4:
         raise ValueError("F(4x4) runs in FP16 only")
