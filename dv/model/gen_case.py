@@ -14,6 +14,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import fp_layer  # noqa: E402
 import layer  # noqa: E402
 import memimage  # noqa: E402
+import sparse  # noqa: E402
 import spec  # noqa: E402
 from block import RESET_REGS, Block, ModelError  # noqa: E402
 from descriptor import Descriptor, ceil_div  # noqa: E402
@@ -66,6 +67,11 @@ LAYER_DEFAULTS = {
     "fp_params": None,
     "fp_leaky": 0.125,
     "fp_res_scale": 0.5,
+    "sparse": False,
+    "sparse_values": [sparse.VALUE_MIN, sparse.VALUE_MAX],
+    "sparse_selects": "random",
+    "sparse_odd_selects": "clear",
+    "zero_odd_blocks": False,
 }
 
 # FP16 specials drawn by fp_special_rate: infinities, quiet and signalling NaNs, negative zero
@@ -350,6 +356,7 @@ class Case:
         desc.res = int(item["res"])
         desc.stream = 0 if item["stream"] == "auto" else int(item["stream"])
         desc.fence = int(item["fence"])
+        desc.sparse = int(bool(item["sparse"]))
         desc.event_wait = int(item["event_wait"])
         desc.event_set = int(item["event_set"])
         in_w, in_h, in_c = item["in"]
@@ -394,16 +401,31 @@ class Case:
             return self.build_fp16_layer(item, number, desc, x)
 
         # Weights
-        pairs = desc.ob if desc.mode == spec.MODE_DEPTHWISE else desc.ob * desc.ib
-        limit = int(item["weight_range"])
-        raw = bytearray(rng.integers(-limit, limit + 1, size=pairs * desc.pair_bytes).astype(np.int8).tobytes())
-        if desc.mode == spec.MODE_DEPTHWISE:
-            for block in range(desc.ob):
-                start = block * desc.pair_bytes + 72
-                raw[start : block * desc.pair_bytes + desc.pair_bytes] = bytes(desc.pair_bytes - 72)
-        elif item.get("extreme_weights"):
-            raw[:] = bytes([0x80]) * len(raw)
-        desc.wgt_addr = self.low.take(len(raw))
+        dense = None
+        if desc.sparse and not item.get("sparse_from_dense"):
+            raw = self.sparse_sets(desc, item)
+            size = len(raw)
+        else:
+            dense_desc = copy.copy(desc)
+            dense_desc.sparse = 0
+            pairs = desc.ob if desc.mode == spec.MODE_DEPTHWISE else desc.ob * desc.ib
+            limit = int(item["weight_range"])
+            raw = bytearray(rng.integers(-limit, limit + 1, size=pairs * desc.pair_bytes).astype(np.int8).tobytes())
+            if desc.mode == spec.MODE_DEPTHWISE:
+                for block in range(desc.ob):
+                    start = block * desc.pair_bytes + 72
+                    raw[start : block * desc.pair_bytes + desc.pair_bytes] = bytes(desc.pair_bytes - 72)
+            elif item.get("extreme_weights"):
+                raw[:] = bytes([0x80]) * len(raw)
+            size = len(raw)
+            if item["zero_odd_blocks"]:
+                self.zero_odd_blocks(dense_desc, raw)
+                # Reserve the room of the sets, so that a SPARSE twin places every later tensor at the same address
+                size = max(size, desc.ob * desc.input_pairs * spec.SPARSE_SET_BYTES)
+            if desc.sparse:
+                dense = (dense_desc, bytes(raw))
+                raw = sparse.pack_sets(*sparse.sets_from_dense(dense_desc, bytes(raw)))
+        desc.wgt_addr = self.low.take(size)
         self.memory.write(desc.wgt_addr, bytes(raw))
 
         # Residual
@@ -419,8 +441,11 @@ class Case:
         desc.leaky_shift = int(rng.integers(15, 18))
         desc.relu6_max = int(rng.integers(20, 100))
 
-        # Parameters scaled to the layer's sums
-        params = self.choose_params(desc, x, bytes(raw), item)
+        # Parameters scaled to the layer's sums, those of a twin from its dense kernels
+        if dense is not None:
+            params = self.choose_params(dense[0], x, dense[1], item)
+        else:
+            params = self.choose_params(desc, x, bytes(raw), item)
         desc.par_addr = self.low.take(len(params))
         self.memory.write(desc.par_addr, params)
 
@@ -434,9 +459,46 @@ class Case:
             )
             desc.out_addr, desc.out_row_pitch, desc.out_plane_pitch = addr, row_pitch, plane_pitch
 
-        return self.finish_layer(item, number, desc, x, bytes(raw), params, res)
+        return self.finish_layer(item, number, desc, x, bytes(raw), params, res, dense)
 
-    def finish_layer(self, item, number, desc, x, raw, params, res):
+    def zero_odd_blocks(self, desc, raw):
+        """Clear the kernels of input blocks 1, 3, 5, ... of every output block of a dense 3x3 layer."""
+        if desc.kernel != 3 or desc.mode == spec.MODE_DEPTHWISE:
+            raise CaseError("zero_odd_blocks needs a 3x3 layer with input blocks")
+        for ob in range(desc.ob):
+            for ib in range(1, desc.ib, 2):
+                start = (ob * desc.ib + ib) * desc.pair_bytes
+                raw[start : start + desc.pair_bytes] = bytes(desc.pair_bytes)
+
+    def sparse_sets(self, desc, item):
+        """Random pruned sets: values from sparse_values, selects random, clear or set.
+
+        With an odd IB the last pair has no second block, and its selects stay clear unless
+        sparse_odd_selects is "set", which makes them name lanes that must contribute nothing.
+        """
+        rng = self.rng
+        if desc.fmt != spec.FMT_INT8:
+            raise CaseError("sparse sets are INT8 weights")
+        low, high = (int(value) for value in item["sparse_values"])
+        if not sparse.VALUE_MIN <= low <= high <= sparse.VALUE_MAX:
+            raise CaseError("sparse_values must lie within -2048 to 2047")
+        shape = (desc.ob, desc.input_pairs, sparse.POSITIONS, spec.LANES, spec.LANES)
+        values = rng.integers(low, high + 1, size=shape)
+        kind = item["sparse_selects"]
+        if kind == "random":
+            selects = rng.integers(0, 2, size=shape)
+        elif kind in ("clear", "set"):
+            selects = np.full(shape, int(kind == "set"))
+        else:
+            raise CaseError(f"unknown sparse_selects {kind}")
+        if desc.ib % 2:
+            odd = item["sparse_odd_selects"]
+            if odd not in ("clear", "set"):
+                raise CaseError(f"unknown sparse_odd_selects {odd}")
+            selects[:, -1] = int(odd == "set")
+        return sparse.pack_sets(values, selects)
+
+    def finish_layer(self, item, number, desc, x, raw, params, res, dense=None):
         # Scratchpad plan
         reserved = []
         if desc.dst_spad:
@@ -463,6 +525,7 @@ class Case:
             self.plan_regions(desc, item, reserved, pins, floor)
 
         desc.irq = int(item["irq"]) if item["irq"] is not None else 0
+        sets = bool(desc.sparse)
         for field, value in item["overrides"].items():
             if not hasattr(desc, field):
                 raise CaseError(f"unknown descriptor field {field}")
@@ -470,6 +533,8 @@ class Case:
         check = desc.check()
         if check != int(item["expect_check"]):
             raise CaseError(f"layer {number}: descriptor check gives {check}, the case expects {item['expect_check']}")
+        if check == 0 and bool(desc.sparse) != sets:
+            raise CaseError(f"layer {number}: an override of SPARSE on a valid layer leaves weights of the other kind")
         out = None
         below = None
         if check == 0:
@@ -481,6 +546,11 @@ class Case:
                 direct.mode = spec.MODE_DIRECT
                 if not np.array_equal(out, layer.run_layer(direct, x, raw, params, res)):
                     raise CaseError(f"layer {number}: INT8 stride-2 Winograd differs from direct stride 2")
+            if dense is not None:
+                plain = copy.copy(desc)
+                plain.sparse = 0
+                if not np.array_equal(out, layer.run_layer(plain, x, dense[1], params, res)):
+                    raise CaseError(f"layer {number}: SPARSE from the dense kernels differs from the dense layer")
         return desc, {"x": x, "out": out, "below_zero": below, "operands": (raw, params, res)}
 
     # FP16 layers
@@ -540,7 +610,13 @@ class Case:
             w = self.apply_sets(item, "w", self.fp16_values((desc.out_c, desc.in_c, k, k), scale, item, "w"))
             full = rng.integers(0, 1 << 16, size=(desc.ob * lanes, desc.ib * lanes, k * k), dtype=np.uint16)
             full[: desc.out_c, : desc.in_c] = w.reshape(desc.out_c, desc.in_c, k * k)
-            blocks = full.reshape(desc.ob, lanes, desc.ib, lanes, k * k).transpose(0, 2, 1, 3, 4)
+            blocks = np.ascontiguousarray(full.reshape(desc.ob, lanes, desc.ib, lanes, k * k).transpose(0, 2, 1, 3, 4))
+            if item["zero_odd_blocks"]:
+                if k != 3:
+                    raise CaseError("zero_odd_blocks needs a 3x3 layer with input blocks")
+                blocks[:, 1::2] = 0
+        if item["zero_odd_blocks"] and desc.mode == spec.MODE_DEPTHWISE:
+            raise CaseError("zero_odd_blocks needs a 3x3 layer with input blocks")
         raw = np.ascontiguousarray(blocks).astype("<u2").tobytes()
         desc.wgt_addr = self.low.take(len(raw))
         self.memory.write(desc.wgt_addr, raw)
@@ -618,9 +694,15 @@ class Case:
             return bytes(data)
         if scratch.out_w < 1 or scratch.out_h < 1:
             return bytes(data)
-        weights = layer.split_weights(scratch, raw)
-        acc = layer.conv_acc(scratch, x, weights)
-        centred = acc - desc.zp_in * layer.weight_sums(scratch, weights)[:, None, None]
+        if desc.sparse:
+            # The sets carry the factor of four, which the shift's two extra places remove
+            scratch.mode, scratch.stride2 = spec.MODE_F2, 0
+            acc, wsum = sparse.layer_acc(scratch, x, raw)
+            centred = (acc - 4 * desc.zp_in * wsum[:, None, None]) // 4
+        else:
+            weights = layer.split_weights(scratch, raw)
+            acc = layer.conv_acc(scratch, x, weights)
+            centred = acc - desc.zp_in * layer.weight_sums(scratch, weights)[:, None, None]
         for channel in range(desc.out_c):
             peak = int(np.abs(centred[channel]).max()) + 1
             bias = int(rng.integers(-peak // 4 - 1, peak // 4 + 2))
@@ -674,8 +756,12 @@ class Case:
         pair = desc.pair_bytes
         if item["blocks"] is not None:
             desc.blocks = int(item["blocks"])
+        elif desc.streams and desc.sparse:
+            desc.blocks = max(1, min(desc.ib, 2 * (spec.WGT_HALF_BYTES // spec.SPARSE_SET_BYTES), 254))
         elif desc.streams:
             desc.blocks = max(1, min(desc.ib, spec.WGT_HALF_BYTES // pair, 255))
+        elif desc.sparse:
+            desc.blocks = max(1, min(desc.ob, 32, spec.WGT_HALF_BYTES // (spec.SPARSE_SET_BYTES * desc.input_pairs)))
         elif desc.mode == spec.MODE_DEPTHWISE:
             desc.blocks = max(1, min(desc.ob, 32, spec.WGT_HALF_BYTES // pair))
         else:
@@ -820,7 +906,7 @@ def weight_sets(desc):
     pass, three in F(4x4), four in stride-2 Winograd and nine in direct and depthwise 3x3. A pooled strip
     without a pooled column is skipped."""
     passes = desc.passes
-    pairs = desc.ob if desc.mode == spec.MODE_DEPTHWISE else desc.ob * desc.ib
+    pairs = desc.ob * desc.weight_units
     count = 0
     for strip, *_ in batches(desc):
         first_col, _ = desc.strip_tile_columns(strip)
@@ -839,7 +925,7 @@ def layer_cycles(desc, rd_lat, wr_lat, stretch):
     fp16 = desc.fmt == spec.FMT_FP16
     step = 4 if fp16 else 1
     passes = desc.passes
-    pairs = desc.ob if desc.mode == spec.MODE_DEPTHWISE else desc.ob * desc.ib
+    pairs = desc.ob * desc.weight_units
     tw, th = desc.tile
     kernel, stride, pad = desc.kernel, desc.stride, desc.padding
     groups = 1 if desc.streams else ceil_div(desc.ob, desc.blocks)
@@ -878,9 +964,9 @@ def layer_cycles(desc, rd_lat, wr_lat, stretch):
             read_bursts += bursts * loads
 
     # Weights and parameters per strip and group, or per batch and output block
-    weight_bytes = pairs * desc.pair_bytes
+    weight_bytes = desc.weight_bytes
     repeats = len(work) if desc.streams else desc.strips
-    chunks = ceil_div(desc.ib, desc.blocks) if desc.streams else groups
+    chunks = len(desc.chunk_units()) if desc.streams else groups
     read_beats += repeats * (weight_bytes // spec.AXI_BEAT_BYTES + 2 * chunks * desc.ob)
     read_bursts += repeats * (weight_bytes // 512 + 2 * chunks * desc.ob)
     read_beats += repeats * desc.ob * 5
@@ -904,13 +990,6 @@ def layer_cycles(desc, rd_lat, wr_lat, stretch):
     reads = read_beats * stretch + read_bursts * (rd_lat + 16) * stretch / 16
     writes = write_beats * stretch + write_bursts * (wr_lat + 16) * stretch / 8
     return compute + drain + reads + writes
-
-
-def chunk_blocks(desc):
-    """Input blocks of each chunk of the streaming order: sizes differ by at most one, longer chunks first."""
-    count = ceil_div(desc.ib, desc.blocks)
-    size, longer = divmod(desc.ib, count)
-    return [size + 1] * longer + [size] * (count - longer)
 
 
 def kept_read_most(desc):
@@ -948,7 +1027,7 @@ def kept_read_most(desc):
                     most += row_traffic(addr, (out_last - out_first) * pixel)[0] + 2
 
     # Parameters and weights for each batch and output block
-    loads = sum(ceil_div(blocks * desc.pair_bytes, beat) + 2 for blocks in chunk_blocks(desc))
+    loads = sum(ceil_div(units * desc.unit_bytes, beat) + 2 for units in desc.chunk_units())
     records = ceil_div(spec.LANES * spec.PAR_RECORD_BYTES, beat) + 2
     most += len(work) * desc.ob * (loads + records)
     return most
@@ -1127,7 +1206,7 @@ class Generator:
         pool = {v: k for k, v in spec.POOL_NAMES.items()}.get(desc.pool, str(desc.pool))
         flags = [
             name
-            for name in ("stride2", "pad", "keep", "res", "stream", "src_spad", "dst_spad", "fence", "irq")
+            for name in ("stride2", "pad", "keep", "res", "stream", "src_spad", "dst_spad", "fence", "irq", "sparse")
             if getattr(desc, name)
         ]
         text = (
@@ -1443,11 +1522,12 @@ class Generator:
             hi = lo + 1
         elif target == "weights" and "pair" in injection:
             # The first 512-byte block boundary inside the pair block, where a burst of its load must start
+            # In a SPARSE layer the pair [ob, j] names the set of output block ob and pair j
             ob, ib = (int(value) for value in injection["pair"])
-            start = desc.wgt_addr + (ob * desc.ib + ib) * desc.pair_bytes
+            start = desc.wgt_addr + (ob * desc.weight_units + ib) * desc.unit_bytes
             lo = (start + 511) // 512 * 512
             hi = lo + 1
-            if lo + spec.AXI_BEAT_BYTES > start + desc.pair_bytes:
+            if lo + spec.AXI_BEAT_BYTES > start + desc.unit_bytes:
                 raise CaseError("the pair block holds no 512-byte block boundary")
         elif target == "weights":
             lo = desc.wgt_addr // 32 * 32
@@ -1693,13 +1773,44 @@ def twin_f2(data):
     return twin
 
 
+def twin_sparse(data, name):
+    """The case with every stride-1 INT8 direct or F(2x2) layer with zero_odd_blocks as a SPARSE F(2x2) layer
+    whose sets come from its dense kernels. The twin must expect the bytes of the case it comes from."""
+    twin = copy.deepcopy(data)
+    twin.pop("sparse_twin")
+    twin.pop("f2_twin", None)
+    twin["twin_of"] = name
+    converted = 0
+    for item in twin.get("layers", []):
+        mode = item.get("mode", "direct")
+        dense = item.get("fmt", "int8") == "int8" and not item.get("stride2") and not item.get("sparse")
+        if item.get("zero_odd_blocks") and dense and mode in ("direct", "f2"):
+            if mode == "direct":
+                item.pop("band_rows", None)
+                if "band_rows_f2" in item:
+                    item["band_rows"] = item.pop("band_rows_f2")
+            item.update({"mode": "f2", "sparse": True, "sparse_from_dense": True})
+            converted += 1
+    if not converted:
+        raise CaseError("sparse_twin needs a stride-1 INT8 direct or F(2x2) layer with zero_odd_blocks")
+    twin["description"] = data.get("description", "") + " (SPARSE twin)"
+    return twin
+
+
 def cases_of(path):
     name = os.path.splitext(os.path.basename(path))[0]
     with open(path) as handle:
         data = json.load(handle)
+    yield from cases_of_data(name, data)
+
+
+def cases_of_data(name, data):
+    """A case and its twins."""
     yield name, data
     if data.get("f2_twin"):
         yield name + "_f2", twin_f2(data)
+    if data.get("sparse_twin"):
+        yield name + "_sparse", twin_sparse(data, name)
 
 
 def main():
@@ -1708,12 +1819,26 @@ def main():
     parser.add_argument("cases", nargs="+")
     opts = parser.parse_args()
     failures = 0
+    expected = {}
     for path in opts.cases:
-        for name, data in cases_of(path):
+        try:
+            cases = list(cases_of(path))
+        except CaseError as exc:
+            print(f"gen_case: {path}: {exc}", file=sys.stderr)
+            failures += 1
+            continue
+        for name, data in cases:
             try:
                 generator = Generator(name, data)
                 generator.build()
                 folder, count = write_case(opts.out, name, generator)
+                expected[name] = generator.driver.block.expected_writes()
+                base = data.get("twin_of")
+                if base is not None and base not in expected:
+                    raise CaseError(f"the SPARSE twin has no bytes of {base} to compare with")
+                if base is not None and expected[base] != expected[name]:
+                    # The exact check at top level: the sets of the dense kernels must write the dense bytes
+                    raise CaseError(f"the SPARSE twin expects other bytes than {base}")
             except (CaseError, ModelError) as exc:
                 print(f"gen_case: {name}: {exc}", file=sys.stderr)
                 failures += 1
