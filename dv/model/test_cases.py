@@ -15,6 +15,7 @@ import layer
 import memimage
 import scalar_fp
 import scalar_ref
+import scalar_sparse
 import spec
 import test_fp
 from descriptor import Descriptor
@@ -76,6 +77,23 @@ def test_twin_expects_the_direct_bytes(tmp_path, direct, twin):
     assert all(item.get("fmt", "int8") == "int8" for item in cases[twin].get("layers", []))
     texts = []
     for name in (direct, twin):
+        if name not in EXPECTED_TEXT:
+            with open(os.path.join(generate(tmp_path, name, cases[name]), "expect.hex")) as handle:
+                EXPECTED_TEXT[name] = handle.read()
+        texts.append(EXPECTED_TEXT[name])
+    assert texts[0] and texts[0] == texts[1]
+
+
+SPARSE_TWINS = [(name, data["twin_of"]) for name, data in all_cases() if data.get("twin_of")]
+
+
+@pytest.mark.parametrize("twin,base", SPARSE_TWINS, ids=[twin for twin, _ in SPARSE_TWINS])
+def test_sparse_twin_expects_the_dense_bytes(tmp_path, twin, base):
+    """A SPARSE twin takes sets made from the dense kernels of its base case and must write the same bytes."""
+    cases = dict(all_cases())
+    assert any(item.get("sparse") for item in cases[twin]["layers"])
+    texts = []
+    for name in (base, twin):
         if name not in EXPECTED_TEXT:
             with open(os.path.join(generate(tmp_path, name, cases[name]), "expect.hex")) as handle:
                 EXPECTED_TEXT[name] = handle.read()
@@ -153,7 +171,10 @@ def recheck_case(folder):
             continue
         if desc.src_spad or macs(desc) > 60000:
             continue
-        q = scalar_ref.layer(desc, *scalar_ref.from_memory(desc, memory.read))
+        if desc.sparse:
+            q = scalar_sparse.layer(desc, *scalar_sparse.from_memory(desc, memory.read))
+        else:
+            q = scalar_ref.layer(desc, *scalar_ref.from_memory(desc, memory.read))
         for o in range(desc.ob * 8):
             for y in range(desc.final_h):
                 for x in range(desc.final_w):

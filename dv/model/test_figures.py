@@ -125,7 +125,7 @@ def test_kept_read_bound_separates_the_two_paths():
     desc.wgt_addr, desc.par_addr, desc.in_addr, desc.res_addr = 0x10000, 0x20000, 0x30000, 0x40000
     desc.in_row_pitch, desc.in_plane_pitch = 40 * 8, 40 * 8 * 8
     desc.res_row_pitch, desc.res_plane_pitch = 40 * 8, 40 * 8 * 8
-    assert gen_case.chunk_blocks(desc) == [2, 2, 1]
+    assert desc.chunk_blocks() == [2, 2, 1]
     most = gen_case.kept_read_most(desc)
     kept = desc.read_minimum()[1]
     desc.keep = 0
