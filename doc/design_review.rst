@@ -5,7 +5,8 @@ The plan was reviewed twice before design work by reviewers who had only the
 requirements and the plan, each working concrete cases through it. The FP16
 plan was reviewed once more after the INT8 datapath was built, the
 deep-layer change once after it was built, and the stride-2 Winograd plan
-once before its design work. The tables keep every
+and the plan for pruned Winograd-domain weights once each before their design
+work. The tables keep every
 finding that held: the failing case, its severity, the fix now in the design
 or the reason for none, and the test or run that covers it. A test that is not
 written yet is marked so and listed in Known issues.
@@ -268,3 +269,66 @@ The review also found these to hold:
   stride 2 (0.716). The aim of 0.75 holds there partly because direct mode
   leaves part of its last 16-pixel tile idle at a width of 56. Per output
   pixel the ratio is 0.79.
+
+Review of the pruned Winograd-domain weights plan
+-------------------------------------------------
+
+The plan for SPARSE layers, whose weights are given as pruned Winograd-domain
+sets, was reviewed against the requirements, the whole plan and the interface
+specification of the block as built, by working sparse layers through the new
+mode step by step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 10 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - 56x56x64 to 64: the dense layer spends 6,650 of its 56,953 cycles before the first tile and after the last (first weight group, first band, last drain and store). None of them shrinks in SPARSE and the larger sets add more, so the layer cannot fall below about 0.57 of the dense cycles, and the first aim of 0.55 could not be met
+     - wrong figure
+     - the aims are set from that floor: the array busy in at least 90% of cycles from the first to the last tile, and at most 0.62 times the total cycles of the same layer in dense F(2x2)
+     - ``make perf-sparse`` (part of ``make perf``): ``measure_sparse_56x56_f2_sparse`` against ``measure_sparse_56x56_f2``, the same data with every pair pruned, both figures printed beside the aims
+   * - P2
+     - sets of 16-bit entries take 2 KiB, 64 beats and about 80 read cycles at 80% ready, longer than any pass. Sparse 7x7x2,048 to 512 in the streaming order would take about 1.5 times the dense cycles, and 14x14x256 to 256 resident about 1.2 times
+     - throughput
+     - entries are packed as 12-bit values with the select bits apart, 1,664 bytes a set (1.44 times the dense weight bytes). The interface specification states when SPARSE pays, so that software picks the mode per layer
+     - ``deep_int8_14x14_256_sparse`` and ``deep_int8_7x7_512_sparse`` in ``make perf-deep``, beside ``deep_int8_14x14_256_f2`` and ``deep_int8_7x7_512_f2`` with the ratio of their cycles
+   * - P3
+     - SPARSE in the streaming order with KEEP clear, BLOCKS 1 and IN_C 64: a pass needs both planes of its pair in one step, but the chunk holds one plane (IN_PP may even be 0), so the second block overwrites the first or falls outside the region, or the chunk count divides by zero
+     - data corruption or hang
+     - with SPARSE in the streaming order BLOCKS must be even or at least IB, and check 9 refuses other values
+     - ``sparse_invalid_09_blocks1``, ``sparse_invalid_09_blocks3``; ``sparse_stream_chunks`` and ``sparse_stream_keep`` (BLOCKS 2 and 4 at even and odd IB, and odd BLOCKS of at least IB), ``sparse_exact_stream_sparse``
+   * - P4
+     - 56x56 layer with BAND_ROWS 1: passes of 28 tiles against a set fill of about 35 cycles, so the array is busy in at most about 80% of cycles, while the dense layer is not affected. Widths of 65 to 80 pixels fall short in the same way
+     - throughput
+     - the interface specification states the batch length that SPARSE needs, and software picks an even BAND_ROWS where tile rows are short
+     - ``sparse_band1_56``, whose array-busy figure ``make perf-sparse`` prints
+   * - P5
+     - a channel with shift 62 or 63 would need 64 or 65 in SPARSE if software added the two places, beyond the 6-bit field
+     - limit
+     - the post-processing shifts two places further itself, so a parameter record means the same in both modes
+     - ``sparse_exact_shifts_sparse`` against ``sparse_exact_shifts`` and its F(2x2) twin (shifts 0, 1 and 57 to 63), ``sparse_shifts`` (shifts 0, 1 and 61 to 63), ``sparse_saturate`` (shifts 61 to 63 with products of 2^62)
+
+The review also found these to hold:
+
+- A dense kernel whose second block of every pair is zero, transformed with
+  2G and stored with every select clear, matched direct convolution bit for
+  bit in NumPy at shifts 0, 17 and 61, with partial tiles, padding of zero
+  point -77 and lanes beyond the channel count.
+- The zero-point term ``4 * zp * sum(u)`` over position (1, 1) is exact by
+  linearity.
+- A product fits 22 bits, the lane sum 27 bits, the accumulator 2^32, the
+  output transform 2^35.2 (37 bits) and the sum of position (1, 1) 2^23
+  inside its 26-bit register. Clamping the transform's result to 36 bits
+  before the correction changes no int32 result.
+- At an IN row pitch of 4 modulo 16 and a plane pitch of 2 modulo 4 the 8
+  words of a steady step and the 16 of a first tile fall in distinct banks.
+- A band's 1,792 compute cycles hide the next band's load of about 870.
+- The select bits travel inside the weight sets, so sparse layers followed
+  by dense, FP16 or direct layers without a fence, abort and bus errors add
+  no new hazard. ``sparse_mode_changes``, ``sparse_abort_writes``,
+  ``sparse_err_weights_decerr`` and ``sparse_reset`` exercise these.
