@@ -165,24 +165,28 @@ perf-stride2:
 # SPARSE figures: the 56x56x64-to-64 INT8 F(2x2) layer with every odd input block
 # zero, dense and in its twin as SPARSE sets with every pair pruned, on the same
 # data and expected bytes, and the same layer size in SPARSE with BAND_ROWS 1,
-# whose 28-tile passes are shorter than a set's fill. The aims are printed beside
-# the figures, and only a run that fails or prints no counters fails the target.
+# whose 28-tile passes are shorter than a set's fill. These take an IN plane
+# pitch of 2 modulo 4 words, where the two planes of a step fall in distinct
+# banks. A fourth run keeps the generator's plane pitch of 0 modulo 4, to show
+# what bank conflicts cost. The aims are printed beside the figures, and only a
+# run that fails or prints no counters fails the target.
 PERF_SP_DENSE := measure_sparse_56x56_f2
 PERF_SP_SPARSE := measure_sparse_56x56_f2_sparse
 PERF_SP_BAND1 := sparse_band1_56
+PERF_SP_PLANE0 := measure_sparse_56x56_plane0
 PERF_SP_BUSY_AIM := 90
 PERF_SP_RATIO_AIM := 0.62
 PERF_SP_DIR := $(PERF_DIR)/sparse
 
 perf-sparse:
 	@mkdir -p $(PERF_SP_DIR)
-	@echo "perf-sparse: generating $(PERF_SP_DENSE), $(PERF_SP_SPARSE) and $(PERF_SP_BAND1) into $(PERF_SP_DIR)/cases"
+	@echo "perf-sparse: generating $(PERF_SP_DENSE), $(PERF_SP_SPARSE), $(PERF_SP_BAND1) and $(PERF_SP_PLANE0) into $(PERF_SP_DIR)/cases"
 	$(PYTHON) dv/model/gen_case.py --out $(PERF_SP_DIR)/cases dv/tests/cases/perf/$(PERF_SP_DENSE).json \
-		dv/tests/cases/$(PERF_SP_BAND1).json
+		dv/tests/cases/$(PERF_SP_BAND1).json dv/tests/cases/perf/$(PERF_SP_PLANE0).json
 	@printf '%s | dv/tb/tb_top.f | tb_top | pnp_top | 1 | +case=$(PERF_SP_DIR)/cases/%s\n' \
 		$(PERF_SP_DENSE) $(PERF_SP_DENSE) $(PERF_SP_SPARSE) $(PERF_SP_SPARSE) $(PERF_SP_BAND1) $(PERF_SP_BAND1) \
-		> $(PERF_SP_DIR)/perf.list
-	@echo "perf-sparse: running the three cases with seed 1"
+		$(PERF_SP_PLANE0) $(PERF_SP_PLANE0) > $(PERF_SP_DIR)/perf.list
+	@echo "perf-sparse: running the four cases with seed 1"
 	-SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/run_tests.py --lists $(PERF_SP_DIR)/perf.list --known /dev/null \
 		--out $(PERF_SP_DIR)/test --timeout 7200
 	@echo "perf-sparse: reading the figures from $(PERF_SP_DIR)/test"
@@ -190,9 +194,9 @@ perf-sparse:
 	  $(PERF_COUNTERS) \
 	  END { \
 	    bad = 0; \
-	    if (n != 3) { print "perf-sparse: FAILED: expected three logs, read " n; exit 1 } \
+	    if (n != 4) { print "perf-sparse: FAILED: expected four logs, read " n; exit 1 } \
 	    printf "%-34s %10s %10s %10s %11s\n", "case", "cycles", "MAC_BUSY", "span", "busy share"; \
-	    for (i = 1; i <= 3; i++) { \
+	    for (i = 1; i <= 4; i++) { \
 	      if (!(i in passed) || !(i in cycle_lo) || !(i in cycle_hi) || !(i in count_lo) || !(i in count_hi) || \
 	          !(i in busy) || span[i] + 0 == 0) { \
 	        print "perf-sparse: FAILED: " name[i] " did not pass or printed no counters"; bad = 1; continue \
@@ -206,9 +210,10 @@ perf-sparse:
 	    printf "SPARSE busy share %.2f%%, aim at least %d%%: %s\n", share[2], busy_aim, (share[2] >= busy_aim ? "met" : "missed"); \
 	    printf "SPARSE to dense F(2x2) cycles %.3f, aim at most %.2f: %s\n", ratio, ratio_aim, (ratio <= ratio_aim ? "met" : "missed"); \
 	    printf "SPARSE with BAND_ROWS 1: busy share %.2f%%, %.3f times the dense cycles\n", share[3], cycles[3] / cycles[1]; \
+	    printf "SPARSE at an IN plane pitch of 0 modulo 4: busy share %.2f%%, %.3f times the dense cycles\n", share[4], cycles[4] / cycles[1]; \
 	    print "perf-sparse: figures reported against the aims" \
 	  }' $(PERF_SP_DIR)/test/$(PERF_SP_DENSE).s1.log $(PERF_SP_DIR)/test/$(PERF_SP_SPARSE).s1.log \
-	  $(PERF_SP_DIR)/test/$(PERF_SP_BAND1).s1.log
+	  $(PERF_SP_DIR)/test/$(PERF_SP_BAND1).s1.log $(PERF_SP_DIR)/test/$(PERF_SP_PLANE0).s1.log
 
 # Deep layers in INT8 F(2x2) and direct, two chained layers, the 7x7x512 layer
 # in the streaming order beside its resident run, the 14x14x256 and 7x7x512
