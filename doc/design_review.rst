@@ -291,7 +291,7 @@ mode step by step.
      - 56x56x64 to 64: the dense layer spends 6,650 of its 56,953 cycles before the first tile and after the last (first weight group, first band, last drain and store). None of them shrinks in SPARSE and the larger sets add more, so the layer cannot fall below about 0.57 of the dense cycles, and the first aim of 0.55 could not be met
      - wrong figure
      - the aims are set from that floor: the array busy in at least 90% of cycles from the first to the last tile, and at most 0.62 times the total cycles of the same layer in dense F(2x2)
-     - ``make perf-sparse`` (part of ``make perf``): ``measure_sparse_56x56_f2_sparse`` against ``measure_sparse_56x56_f2``, the same data with every pair pruned, both figures printed beside the aims
+     - ``make perf-sparse`` (part of ``make perf``): ``measure_sparse_56x56_f2_sparse`` against ``measure_sparse_56x56_f2``, the same data with every pair pruned at the conflict-free IN plane pitch, both figures printed beside the aims
    * - P2
      - sets of 16-bit entries take 2 KiB, 64 beats and about 80 read cycles at 80% ready, longer than any pass. Sparse 7x7x2,048 to 512 in the streaming order would take about 1.5 times the dense cycles, and 14x14x256 to 256 resident about 1.2 times
      - throughput
