@@ -10,6 +10,14 @@ import spec
 from descriptor import Descriptor
 
 
+# Run each session on one thread, because the self-checks hold one processor slot
+def one_thread():
+    options = onnxruntime.SessionOptions()
+    options.intra_op_num_threads = 1
+    options.inter_op_num_threads = 1
+    return options
+
+
 def run_onnx(op, inputs, attributes, names=("x", "w", "x_zero_point")):
     nodes = [helper.make_node(op, list(names), ["y"], **attributes)]
     graph_inputs = [
@@ -19,7 +27,7 @@ def run_onnx(op, inputs, attributes, names=("x", "w", "x_zero_point")):
     output = helper.make_tensor_value_info("y", TensorProto.INT32, None)
     graph = helper.make_graph(nodes, "layer", graph_inputs, [output])
     model = helper.make_model(graph, opset_imports=[helper.make_opsetid("", 13)])
-    session = onnxruntime.InferenceSession(model.SerializeToString(), providers=["CPUExecutionProvider"])
+    session = onnxruntime.InferenceSession(model.SerializeToString(), one_thread(), providers=["CPUExecutionProvider"])
     return session.run(None, dict(zip(names, inputs)))[0]
 
 
@@ -120,7 +128,7 @@ def run_onnx_fp16(op, inputs, attributes, names):
     output = helper.make_tensor_value_info("y", TensorProto.FLOAT16, None)
     graph = helper.make_graph(nodes, "layer", graph_inputs, [output])
     model = helper.make_model(graph, opset_imports=[helper.make_opsetid("", 13)])
-    session = onnxruntime.InferenceSession(model.SerializeToString(), providers=["CPUExecutionProvider"])
+    session = onnxruntime.InferenceSession(model.SerializeToString(), one_thread(), providers=["CPUExecutionProvider"])
     return session.run(None, dict(zip(names, inputs)))[0]
 
 
