@@ -3,11 +3,17 @@
 # Commands that the CI steps call through the variables below
 FLOW_CI_TOOLS = poppy gatesyn
 
-# Simulator: compile and run one testbench. $(1) file list, $(2) top, $(3) seed,
-# $(4) module started from a random two-state value, $(5) plusargs. A run holds
-# one slot of the processor budget, so it compiles and simulates on one thread:
-# by default poppy starts eight and used 1.2 to 2 processors a run.
+# Simulator: compile and run one testbench. Fields: file list, top, seed,
+# module started from a random two-state value, plusargs. By default poppy
+# starts eight threads. With --threads 1 --build-threads 1 it still keeps a
+# second thread busy beside the simulation (1.4 to 2 processors a run), so a
+# run holds SIM_THREADS slots of the processor budget.
 SIM_CMD = poppy sim --threads 1 --build-threads 1 -f {filelist} --top {top} --seed {seed} \
+	--two-state=random:{seed} --two-state-module {dut} {args}
+SIM_THREADS = 2
+
+# The same run on one thread, for a budget too small to hold two runs of SIM_CMD
+SIM_CMD_ONE = poppy sim --threads 1 --build-threads 0 -f {filelist} --top {top} --seed {seed} \
 	--two-state=random:{seed} --two-state-module {dut} {args}
 
 # Synthesis lint of the whole design: latches, loops, undriven and multiply driven nets
