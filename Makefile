@@ -26,12 +26,16 @@ lint:
 	@echo "lint: slang on $(SHIP_F)"
 	slang --top pnp_top -f $(SHIP_F)
 
-# The model's self-checks run beside the cases, in a slot of the same budget
+# The model's self-checks run beside the cases, in a slot of the same budget.
+# A run of some cases (FILTER) leaves them out; make model-check runs them alone.
 MODEL_CHECK := $(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
+# Simulator commands and the slots that one run holds
+SIM_ENV = SIM_CMD='$(SIM_CMD)' SIM_CMD_ONE='$(SIM_CMD_ONE)' SIM_THREADS='$(SIM_THREADS)'
+
 test: cases
-	SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/run_tests.py --out $(BUILD)/test $(if $(FILTER),--filter $(FILTER)) \
-		--beside '$(MODEL_CHECK)'
+	$(SIM_ENV) $(PYTHON) dv/run_tests.py --out $(BUILD)/test \
+		$(if $(FILTER),--filter $(FILTER),--beside '$(MODEL_CHECK)')
 
 # Generate the cases only when the model, a generator or a case file has changed,
 # so that test and coverage can run side by side on the same cases
@@ -64,7 +68,7 @@ MUTANT_UNITS := pnp_cmd,pnp_dma,pnp_spad,pnp_seq,pnp_itx,pnp_ktx,pnp_mac,pnp_acc
 # Each mutant runs its cases one at a time, because the first failure ends its
 # run and a case started beside it would be wasted
 mutants: cases
-	SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --out $(BUILD)/mutants \
+	$(SIM_ENV) $(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --out $(BUILD)/mutants \
 		--cases-from $(BUILD)/cases --cases-from $(BUILD)/itx_cases --jobs 6 --test-jobs 1
 
 clean:

@@ -176,8 +176,8 @@ def run_limited(cmd, cwd, timeout, sessions=None):
     return (None if state["hit"] else proc.returncode), text, usage.ru_utime + usage.ru_stime
 
 
-def run_case(case, template, outdir, timeout, budget=None, stop=None, sessions=None):
-    """Run one case in a slot of the budget; timeout is its wall-clock limit in seconds.
+def run_case(case, template, outdir, timeout, budget=None, stop=None, sessions=None, width=1):
+    """Run one case in width slots of the budget; timeout is its wall-clock limit in seconds.
 
     Returns (name, ok, seconds, log, processor seconds), or None when stop was
     set before a slot came free or sessions stopped the run."""
@@ -188,7 +188,7 @@ def run_case(case, template, outdir, timeout, budget=None, stop=None, sessions=N
     args = f"{args} +vector_dir={files}".strip()
     cmd = template.format(filelist=flist, top=top, seed=seed, dut=dut, args=args)
     log = os.path.join(outdir, name + ".log")
-    with budget.take() if budget else contextlib.nullcontext():
+    with budget.take(width) if budget else contextlib.nullcontext():
         if stop is not None and stop.is_set():
             return None
         os.makedirs(files, exist_ok=True)
@@ -204,6 +204,23 @@ def run_case(case, template, outdir, timeout, budget=None, stop=None, sessions=N
         return None
     ok = code == 0 and PASS_MARK in text and not any(m in text for m in FAIL_MARKS)
     return name, ok, secs, log, cpu
+
+
+def simulator(count):
+    """Command template of every case and the slots that one run holds.
+
+    SIM_THREADS gives the threads that a run of SIM_CMD keeps busy, and a run
+    holds that many slots. SIM_CMD_ONE is the same simulation on one thread,
+    which takes longer on some cases, and serves a budget too small to run two
+    cases of SIM_CMD side by side."""
+    template = os.environ.get("SIM_CMD")
+    if not template:
+        sys.exit("SIM_CMD is not set")
+    threads = int(os.environ.get("SIM_THREADS") or 1)
+    single = os.environ.get("SIM_CMD_ONE", "")
+    if threads > 1 and single and count < 2 * threads:
+        return single, 1, f"one simulator thread a case, because {count} slots cannot hold two cases of {threads}"
+    return template, min(threads, count), f"{threads} slots a case, one for each simulator thread"
 
 
 def expected_seconds(case, last):
@@ -224,7 +241,7 @@ def main():
     parser.add_argument("--known", default="dv/tests/known_failing.list")
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--jobs", type=int, default=0,
-                        help="cases at once (default every slot of the budget, or every processor)")
+                        help="cases at once (default as many as the budget's slots hold)")
     parser.add_argument("--timeout", type=float, default=0,
                         help="wall-clock limit of every case in seconds (default from each cycle budget)")
     parser.add_argument("--filter", default="")
@@ -235,8 +252,7 @@ def main():
     parser.add_argument("--stop-on-fail", action="store_true",
                         help="after the first unexpected failure, start no further case and stop those running")
     opts = parser.parse_args()
-    template = os.environ.get("SIM_CMD")
-    if not template:
+    if not os.environ.get("SIM_CMD"):
         sys.exit("SIM_CMD is not set")
     cases = [c for c in read_lists(opts.lists) if opts.filter in c[0]]
     if opts.only:
@@ -247,8 +263,10 @@ def main():
     outdir = os.path.join(ROOT, opts.out)
     os.makedirs(outdir, exist_ok=True)
     budget = slots.Slots(opts.jobs or os.cpu_count() or 2)
-    jobs = min(opts.jobs or budget.count, budget.count)
-    print(f"test: {len(cases)} cases, {min(jobs, len(cases))} at a time on {budget.describe()}", flush=True)
+    template, width, how = simulator(budget.count)
+    jobs = min(opts.jobs, budget.count) if opts.jobs else max(1, budget.count // width)
+    print(f"test: {len(cases)} cases, {min(jobs, len(cases))} at a time on {budget.describe()}, {how}",
+          flush=True)
 
     # Start the side command, which waits for a slot as a case does
     beside = None
@@ -275,7 +293,7 @@ def main():
     sessions = Sessions() if opts.stop_on_fail else None
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
         futures = [pool.submit(run_case, c, template, outdir, opts.timeout or wall_limit(c), budget, stop,
-                               sessions)
+                               sessions, width)
                    for c in cases]
         for future in concurrent.futures.as_completed(futures):
             if future.cancelled() or future.result() is None:
