@@ -69,7 +69,14 @@ MUTANT_UNITS := pnp_cmd,pnp_dma,pnp_spad,pnp_seq,pnp_itx,pnp_ktx,pnp_mac,pnp_acc
 # run and a case started beside it would be wasted
 mutants: cases
 	$(SIM_ENV) $(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --out $(BUILD)/mutants \
-		--cases-from $(BUILD)/cases --cases-from $(BUILD)/itx_cases --jobs 6 --test-jobs 1
+		--cases-from $(BUILD)/cases --cases-from $(BUILD)/itx_cases --jobs 6 --test-jobs 1 \
+		$(foreach row,$(MUTANT_WAIVED_CASES),--waived-case $(row))
+
+# Waived rows run against one case each, which reaches the mutated line, because
+# their outcome is known (dv/mutants/waived.tsv). vpu_reset resets the
+# post-processing in mid-traffic, after claims, and acc_fp_directed runs every
+# FP16 output transform form.
+MUTANT_WAIVED_CASES := M21=vpu_reset.s9 M35=acc_fp_directed.s19
 
 clean:
 	rm -rf $(BUILD)

@@ -42,6 +42,9 @@ def main():
     parser.add_argument("--cases-from", action="append", default=[],
                         help="a folder of generated cases to link into every copy as build/NAME, "
                              "instead of generating them again (not with --rev)")
+    parser.add_argument("--waived-case", action="append", default=[], metavar="ROW=CASE",
+                        help="run the waived row against this one case of its list, which reaches its line, "
+                             "instead of the whole list")
     parser.add_argument("--jobs", type=int, default=1, help="mutants run at once")
     parser.add_argument("--test-jobs", type=int, default=os.cpu_count() or 2,
                         help="simulations at once within one mutant")
@@ -75,6 +78,14 @@ def run_all(opts, budget):
     waived = {r["id"]: r["reason"] for r in csv.DictReader(open(waived_path), delimiter="\t")}
     if len(waived) > 2:
         sys.exit("at most two mutants may be waived")
+
+    # A waived row's outcome is known, so it runs against one case that reaches its line
+    waived_case = {}
+    for item in opts.waived_case:
+        row_id, _, case = item.partition("=")
+        if row_id not in waived or not case:
+            sys.exit(f"mutants: --waived-case {item} names no waived row and case")
+        waived_case[row_id] = case
 
     def copy_tree(work):
         shutil.rmtree(work, ignore_errors=True)
@@ -172,7 +183,7 @@ def run_all(opts, budget):
         open(target, "w").write("\n".join(lines))
         start = time.monotonic()
         # A kill needs only one failing case, so the rest of the list is not started
-        proc = run_tests(work, row["test"], stop_on_fail=True)
+        proc = run_tests(work, row["test"], stop_on_fail=True, only=waived_case.get(row["id"], ""))
         seconds = time.monotonic() - start
         text = proc.stdout + proc.stderr
         state = "SURVIVED"
@@ -195,6 +206,9 @@ def run_all(opts, budget):
             state = "WAIVED"
         used = re.search(r"^test: (\d+) s of processor time", proc.stdout, re.M)
         seconds_note = f"{seconds:.0f} s, {used.group(1) if used else '?'} s of processor time"
+        if row["id"] in waived_case:
+            seconds_note += (f", against {waived_case[row['id']]} alone, which reaches the line; "
+                             f"{waived[row['id']].split(':', 1)[0]} (waived.tsv)")
         # Keep the copy of a mutant that was not killed for its diagnosis
         if state == "KILLED":
             shutil.rmtree(work, ignore_errors=True)
