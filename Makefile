@@ -73,9 +73,10 @@ mutants: cases
 		$(foreach row,$(MUTANT_WAIVED_CASES),--waived-case $(row))
 
 # Waived rows run against one case each, which reaches the mutated line, because
-# their outcome is known (dv/mutants/waived.tsv). vpu_reset resets the
-# post-processing in mid-traffic, after claims, and acc_fp_directed runs every
-# FP16 output transform form.
+# their outcome is known (dv/mutants/waived.tsv). Under coverage, vpu_reset
+# runs M21's reset line 9 times. acc_fp_directed calls coef_side 2,080 times, and
+# M35 changes its first statement, which every call runs (the coverage build
+# counts no line inside a package function, so the call sites show it).
 MUTANT_WAIVED_CASES := M21=vpu_reset.s9 M35=acc_fp_directed.s19
 
 clean:
