@@ -6,13 +6,16 @@ FLOW_CI_TOOLS = poppy gatesyn
 # Simulator: compile and run one testbench. Fields: file list, top, seed,
 # module started from a random two-state value, plusargs. By default poppy
 # starts eight threads. With --threads 1 --build-threads 1 it still keeps a
-# second thread busy beside the simulation (1.4 to 2 processors a run), so a
-# run holds SIM_THREADS slots of the processor budget.
+# second thread busy beside the simulation (1.4 to 2 processors a run, unit
+# testbenches as well), so a run holds SIM_THREADS slots of the processor budget.
 SIM_CMD = poppy sim --threads 1 --build-threads 1 -f {filelist} --top {top} --seed {seed} \
 	--two-state=random:{seed} --two-state-module {dut} {args}
 SIM_THREADS = 2
 
-# The same run on one thread, for a budget too small to hold two runs of SIM_CMD
+# The same run on one thread, for a budget too small to hold two runs of SIM_CMD.
+# With --build-threads 0, random_stream_1 took 31 to 36 s instead of 21 to 22 s
+# and strip_wide_f4_960 125 s instead of 90 s, and the processor time of a case
+# ranged from 45% less to 25% more than with one build thread.
 SIM_CMD_ONE = poppy sim --threads 1 --build-threads 0 -f {filelist} --top {top} --seed {seed} \
 	--two-state=random:{seed} --two-state-module {dut} {args}
 
