@@ -24,7 +24,7 @@ lint:
 	@echo "lint: verilator -Wall on $(SHIP_F)"
 	verilator --lint-only -Wall --top-module pnp_top rtl/lint_waivers.vlt -f $(SHIP_F)
 	@echo "lint: slang on $(SHIP_F)"
-	slang --top pnp_top -f $(SHIP_F)
+	slang --threads 1 --top pnp_top -f $(SHIP_F)
 
 # The model's self-checks run beside the cases, in a slot of the same budget.
 # A run of some cases (FILTER) leaves them out; make model-check runs them alone.
