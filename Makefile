@@ -70,7 +70,8 @@ MUTANT_UNITS := pnp_cmd,pnp_dma,pnp_spad,pnp_seq,pnp_itx,pnp_ktx,pnp_mac,pnp_acc
 mutants: cases
 	$(SIM_ENV) $(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --out $(BUILD)/mutants \
 		--cases-from $(BUILD)/cases --cases-from $(BUILD)/itx_cases --jobs 6 --test-jobs 1 \
-		$(foreach row,$(MUTANT_WAIVED_CASES),--waived-case $(row))
+		$(foreach row,$(MUTANT_WAIVED_CASES),--waived-case $(row)) \
+		$(foreach row,$(MUTANT_FIRST_CASES),--first-case $(row))
 
 # Waived rows run against one case each, which reaches the mutated line, because
 # their outcome is known (dv/mutants/waived.tsv). Under coverage, vpu_reset
@@ -78,6 +79,11 @@ mutants: cases
 # M35 changes its first statement, which every call runs (the coverage build
 # counts no line inside a package function, so the call sites show it).
 MUTANT_WAIVED_CASES := M21=vpu_reset.s9 M35=acc_fp_directed.s19
+
+# Rows that only a case late in their list kills start with that case, and run
+# the whole list only if it kills nothing. In a CI run M49 and M50 each took
+# 481 s of processor time through the post-processing list to vpu_s2_random.s37.
+MUTANT_FIRST_CASES := M49=vpu_s2_random.s37 M50=vpu_s2_random.s37
 
 clean:
 	rm -rf $(BUILD)

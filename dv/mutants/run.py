@@ -45,6 +45,8 @@ def main():
     parser.add_argument("--waived-case", action="append", default=[], metavar="ROW=CASE",
                         help="run the waived row against this one case of its list, which reaches its line, "
                              "instead of the whole list")
+    parser.add_argument("--first-case", action="append", default=[], metavar="ROW=CASE",
+                        help="run this case of the row's list first, and the whole list only if it kills nothing")
     parser.add_argument("--jobs", type=int, default=1, help="mutants run at once")
     parser.add_argument("--test-jobs", type=int, default=os.cpu_count() or 2,
                         help="simulations at once within one mutant")
@@ -86,6 +88,7 @@ def run_all(opts, budget):
         if row_id not in waived or not case:
             sys.exit(f"mutants: --waived-case {item} names no waived row and case")
         waived_case[row_id] = case
+    first_case = dict(item.partition("=")[::2] for item in opts.first_case)
 
     def copy_tree(work):
         shutil.rmtree(work, ignore_errors=True)
@@ -183,8 +186,30 @@ def run_all(opts, budget):
         open(target, "w").write("\n".join(lines))
         start = time.monotonic()
         # A kill needs only one failing case, so the rest of the list is not started
-        proc = run_tests(work, row["test"], stop_on_fail=True, only=waived_case.get(row["id"], ""))
+        only = waived_case.get(row["id"], "")
+        first = "" if only else first_case.get(row["id"], "")
+        state, killer, used = judge(row, work, only or first)
+        first_note = f", {first} first" if first else ""
+        if first and state != "KILLED":
+            state, killer, more = judge(row, work, "")
+            used = used + more if None not in (used, more) else None
+            first_note = f", {first} first, which killed nothing, then the whole list"
         seconds = time.monotonic() - start
+        if state == "SURVIVED" and row["id"] in waived:
+            state = "WAIVED"
+        seconds_note = f"{seconds:.0f} s, {'?' if used is None else used} s of processor time"
+        if only:
+            seconds_note += (f", against {only} alone, which reaches the line; "
+                             f"{waived[row['id']].split(':', 1)[0]} (waived.tsv)")
+        seconds_note += first_note
+        # Keep the copy of a mutant that was not killed for its diagnosis
+        if state == "KILLED":
+            shutil.rmtree(work, ignore_errors=True)
+        return state, seconds_note + (f", {killer}" if killer else "")
+
+    def judge(row, work, only):
+        """Run the row's list, or one case of it, on its copy: (state, killer, processor seconds)."""
+        proc = run_tests(work, row["test"], stop_on_fail=True, only=only)
         text = proc.stdout + proc.stderr
         state = "SURVIVED"
         killer = ""
@@ -202,17 +227,8 @@ def run_all(opts, budget):
                             break
                         state = "NO-BASE"
                         killer = f"{case} fails without the mutant"
-        if state == "SURVIVED" and row["id"] in waived:
-            state = "WAIVED"
         used = re.search(r"^test: (\d+) s of processor time", proc.stdout, re.M)
-        seconds_note = f"{seconds:.0f} s, {used.group(1) if used else '?'} s of processor time"
-        if row["id"] in waived_case:
-            seconds_note += (f", against {waived_case[row['id']]} alone, which reaches the line; "
-                             f"{waived[row['id']].split(':', 1)[0]} (waived.tsv)")
-        # Keep the copy of a mutant that was not killed for its diagnosis
-        if state == "KILLED":
-            shutil.rmtree(work, ignore_errors=True)
-        return state, seconds_note + (f", {killer}" if killer else "")
+        return state, killer, int(used.group(1)) if used else None
 
     # Run the mutants, at most opts.jobs at a time, each on its own copy
     states = {}
