@@ -44,7 +44,7 @@ Weaknesses
    * - DMA short rows
      - a box of 7-pixel INT8 rows (a 7x7 image of 256 channel blocks with one pad pixel at each side) is read in 209 shared bursts but reaches only 42.5% of the read bandwidth at 150-cycle latency and 42.0% at 200 (``make dma-bw``). The realigner is the limit: each row of 10 pixels writes 5 scratchpad words in 3 chunks, one chunk a cycle, pad rows included. Write bandwidth is not measured.
    * - Load of the CI run
-     - a run of ``.ci/run`` alone on 8 processors, with a budget of 8 slots, reached a load average of 13 to 16, so some of its jobs run more threads or processes than the slots they hold. A top-level case is one of them: the simulator runs a second thread beside the simulation, so the case uses 1.3 to 1.6 processors on its one slot, while a unit testbench case uses about one. In two pairs of runs of ``random_stream_1`` on the shared machine, the case without that thread (Tool flow) used the same processor time (38 to 40 s) but took 49 to 51 s instead of 30 to 32 s, so the thread stays. Other jobs were not traced.
+     - every job of a CI run holds one slot for each processor that it keeps busy (the README, CI, Slots), a simulator run two. The one run of ``.ci/run`` on this runner was made on the 8-processor machine shared with other work, whose load average (12 to 27) counts the other jobs, so the load of a run alone is not known. The run's own process tree, sampled every 5 s, had 7.7 threads running or ready on average against its 8 slots, more than 10 in 60 of 776 samples and at most 30. Most of those came while the model's self-checks ran: for about five minutes in all they kept 8 to 24 threads busy on their one slot, most likely the thread pools of the onnxruntime sessions of the cross-checks, which take every core by default and which the runner cannot limit from outside the checks. One sample came from slang, which then parsed on 8 threads and now parses on one.
    * - Descriptors in flight
      - the command processor keeps at most 8 handed-over descriptors that have not completed, but the sequencer takes at most 4 started layers and holds one more, so at most 5 descriptors are in flight and the next hand-over waits.
    * - No load lookahead across layers

@@ -181,38 +181,83 @@ command of the steps is installed (`make tools-check`), generates the cases,
 and runs `make lint`, `make elab`, `make test`, `make formal`,
 `make coverage` and `make mutants`, all of them beside `make test` and in
 one slot budget (`build/slots`, as many slots as `nproc` reports). It closes
-with the processor time of each step, then its run time, the load average
-and the processor time of all its steps.
+with the processor time of each step, then its run time, the load average at
+the end and the highest that it recorded (every 15 s), and the processor
+time of all its steps.
 To try a clean clone as CI sees it, run `env -i PATH="$PATH" TERM=dumb
 .ci/run`. Without `HOME` it uses `build/home`.
 
-On the release 1.0 RTL a run of `.ci/run` on a clean clone with an empty
-environment, alone on an 8-processor machine, passed every step in 1,406 s,
-with 10,349 s of processor time by its closing line.
+### Slots
 
-The latest run, on the current RTL and on a clean clone with an empty
-environment, passed every step (930 passed, 0 failed) in 1,417 s on the
-shared 8-processor machine (load average 14 to 19), with 10,625 s of
-processor time, about 5,300 s on 2 processors against the two-hour budget.
-Its steps took:
+A job holds one slot for each processor that it keeps busy, so that the load
+of a run alone stays near its slot count. The simulator keeps a second thread
+busy beside the simulation, 1.4 to 2 processors a run on top-level and unit
+testbench cases alike, so every simulator run of `make test` and
+`make mutants` holds two slots (`SIM_THREADS` in `tools/flow.mk`). A budget of fewer
+than four slots cannot run two such runs side by side, so there every run uses
+the simulator's one-thread command (`SIM_CMD_ONE`) and holds one slot. That
+command takes longer on some cases, and in the cases measured its processor
+time ranged from about half to 1.25 times that of the two-thread command. A
+Verilator build holds one slot for each compiler job and a proof task in
+prove mode two (base case and induction). A coverage run, a proof in bmc or
+cover mode, the model's self-checks and each lint tool hold one each. slang
+parses on one thread for that reason.
+
+Every case still compiles the design itself, about 1.5 s of processor time
+for the top level, because the simulator reuses no compile of a design that
+starts from a random two-state value (Tool flow), and every case starts so.
+
+A waived mutant row runs against one case of its list that reaches its line
+(`MUTANT_WAIVED_CASES` in the `Makefile`), not the whole list, because its
+outcome is known and `make mutant-proofs` holds its evidence. Its line in
+the output names that case and the reason of `dv/mutants/waived.tsv`. A row
+that only a case late in its list kills starts with that case
+(`MUTANT_FIRST_CASES`), and runs the whole list if it kills nothing.
+`make test FILTER=...` leaves out the model's self-checks, which
+`make model-check` runs alone.
+
+### Results
+
+The run of this branch, with the runner as it was before
+`MUTANT_FIRST_CASES` and the one-thread slang, on a clean clone with an empty
+environment, passed every step (930 passed, 0 failed) in 3,944 s with
+13,884 s of processor time. It ran on the 8-processor machine shared with
+other work, whose load average was 12 to 27 during the run and 24.67 at its
+end. That figure counts the other jobs and does not show the load of a run
+alone, so the running and ready threads of the run's own process tree were
+sampled every 5 s instead: 7.7 on average against its 8 slots (see Known
+issues, Load of the CI run). Processor times measured on a loaded machine
+can differ from those of a run alone, which was not made. Its steps took:
 
 | Step | Processor time | What it spent |
 |---|---|---|
-| `make test` | 6,331 s | its 923 cases, beside which the model's self-checks ran |
-| `make mutants` | 1,980 s | the 51 rows, 49 killed and 2 waived. The two waived rows run their whole lists, and M49 and M50 are killed only by cases late in the post-processing list (about 380 s each) |
-| `make coverage` | 1,175 s | the 61 cases of `dv/cov/cases.list` on 8 testbenches, 99.9% of lines, 99.4% of branches and 118 of 118 cover points |
-| `make formal` | 1,032 s | 17 proof tasks |
-| `make lint` | 59 s | |
-| `make cases` | 45 s | |
+| `make test` | 9,117 s | 923 cases, 7,327 s in the 435 top-level cases and 1,599 s in the 488 unit testbench cases, and the model's self-checks beside them |
+| `make mutants` | 1,506 s | the 51 rows, 49 killed and 2 waived. M21 and M35 took 2 s and 3 s against their one case each. M49 and M50 took 482 s and 481 s through the post-processing list to `vpu_s2_random.s37`, and 16 s and 15 s in a later run of those two rows with `MUTANT_FIRST_CASES` |
+| `make coverage` | 1,711 s | builds of 8 testbenches (1,346 s, the top level 924 s) and the 61 cases of `dv/cov/cases.list`, 99.9% of lines (3,194 of 3,198), 99.4% of branches (1,581 of 1,590) and 118 of 118 cover points |
+| `make formal` | 1,396 s | 17 proof tasks, all passed, and their 4 prefix traces |
+| `make lint` | 82 s | |
+| `make cases` | 67 s | |
 | `make elab`, `make tools-check` | 2 s | |
 
-The run before it used 15,746 s, because its coverage list missed a cover
-point of the newest stride-2 cases, and `make coverage` then ran every case
-that the list leaves out (6,593 s). The list was chosen again from that
-run's data (`make coverage-select`).
+With the first cases of M49 and M50 the same run would use about 12,950 s
+(932 s less), so 2 processors would need at least 6,480 s. That misses the
+CI aims of at most 12,000 s of processor time on 8 processors and at most
+6,000 s under `taskset -c 0,1`. No run alone on a machine of its own, and no
+run on 2 processors, was made, so the closing load average of a run alone is
+not known either.
 
-A simulator run holds one slot, and a proof task in prove mode two. The load
-average of a run exceeds its slots (see Known issues, Load of the CI run).
+On the release 1.0 RTL a run of `.ci/run` on a clean clone with an empty
+environment, alone on an 8-processor machine, passed every step in 1,406 s,
+with 10,349 s of processor time by its closing line. A run of commit
+`966ff4c`, before the slots followed the threads, alone on a slower
+8-processor machine, passed every step in 2,269 s with 16,510 s of processor
+time and a load average of 20: `make test` 9,513 s, `make mutants` 2,515 s,
+`make coverage` 2,382 s, `make formal` 1,892 s and `make lint` 113 s.
+
+A change of the RTL or of a case can make the coverage list miss a point,
+and `make coverage` then runs every case that the list leaves out (6,593 s
+of processor time once), until the list is chosen again
+(`make coverage-select`).
 
 ## Documents
 
