@@ -149,10 +149,10 @@ make equiv      # equivalence of each routed netlist with its RTL (outside CI)
 make gls        # netlist simulation after make synth (outside CI)
 ```
 
-To run only some cases, give `make test FILTER=name`. Every simulation,
-proof and model check holds one slot of a shared budget of processor slots
-while it runs, and a Verilator build holds one slot for each compiler job it
-starts. The budget is a folder of lock files named by the environment
+To run only some cases, give `make test FILTER=name`, which leaves out the
+model's self-checks (`make model-check` runs them). Every simulation, proof
+and model check holds slots of a shared budget of processor slots while it
+runs, as many as the processors it keeps busy (see CI). The budget is a folder of lock files named by the environment
 variable `PNP_SLOTS`. Without it a target makes a private budget of every
 processor (or of `--jobs`). You can share one budget among targets that you
 start by hand:
