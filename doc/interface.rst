@@ -1091,11 +1091,12 @@ SPARSE steps.
 
 A sparse set is 1,664 bytes against 1,152 for the two dense pair blocks it
 replaces, so the layer reads 1.44 times the weight bytes of the dense layer,
-and a set fills in more cycles than a dense set. The mode pays when each pass
+and a set fills in 26 cycles against 16 for a dense set. The mode pays when each pass
 is long enough to hide its set:
 
-- A set reaches the array about 35 cycles after the swap that starts the
-  pass before, so passes of fewer than about 35 tiles leave the array waiting.
+- A set reaches the array about 34 cycles after the swap that starts the
+  pass before, so passes of fewer than about 34 tiles leave the array
+  waiting.
   Batches of whole tile rows reach 64 tiles on most layers. Where a tile row
   is short (a 56-pixel row has 28 tiles), choose an even BAND_ROWS so that a
   batch holds two rows or more.

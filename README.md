@@ -5,7 +5,8 @@ ADAS SoC. It runs one convolution layer per descriptor from a ring in memory,
 with 1,024 INT8 multiply-accumulate cells (256 FP16 multipliers with FP32
 accumulation), a 1 MiB activation scratchpad, a 256 KiB weight buffer, a
 256-bit AXI4 master and an APB4 register slave. Release 1.0 of the block
-is commit `a22fbca` (tag `v1.0`), and stride-2 Winograd came after it.
+is commit `a22fbca` (tag `v1.0`), and stride-2 Winograd and pruned
+Winograd-domain weights came after it.
 
 ```
  APB4 --> pnp_cmd --descriptor--> pnp_seq (tiler, sequencer, scoreboard)
@@ -26,6 +27,9 @@ is commit `a22fbca` (tag `v1.0`), and stride-2 Winograd came after it.
   (stride 1, and stride 2 by kernel decomposition into four phases),
   depthwise 3x3 (stride 1 and 2), 1x1 (stride 1 and 2) and matrix multiply,
   and of the same modes in FP16 together with Winograd F(4x4,3x3).
+- INT8 F(2x2,3x3) with pruned Winograd-domain weights (SPARSE): each cell
+  skips the zero of a pair of input blocks, so the layer makes half the
+  passes of the dense layer.
 - INT8 Winograd output bit-identical to INT8 direct output, with an exact
   kernel transform on chip. FP16 transforms rounded once to FP32, fused dot
   products and FP32 accumulation, with infinities, NaNs and subnormals.
@@ -68,10 +72,15 @@ reference model. Open items and measured limits are listed in Known issues.
 | 112x112x64-to-64 FP16 stride-2 F(2x2) with PAD, cycles and array busy | none | 390,186, 100.00% | `make perf` |
 | 112x112x64-to-64 INT8 stride-2 F(2x2) at an IN row pitch of 4 modulo 16, cycles and array busy | none | 197,790, 50.00% | `make perf` |
 | 14x14x512-to-7x7x512 INT8 stride 2, cycles and array busy: stride-2 F(2x2), direct | none | 420,943, 36.00%; 488,032, 54.43% | `make perf-deep` |
+| MAC array busy from first to last tile, 56x56x64-to-64 INT8 F(2x2) with every pair pruned (SPARSE), IN row pitch 4 and plane pitch 2 modulo 4, 150-cycle read latency, ready low on 20% of cycles | at least 90% | 99.50% (25,088 of 25,215 cycles) | `make perf` (`perf-sparse`) |
+| SPARSE cycles over dense F(2x2) cycles on that layer | at most 0.62 | 0.570 (32,458 against 56,907) | `make perf` (`perf-sparse`) |
+| The same SPARSE layer with BAND_ROWS 1 (28-tile passes), array busy | none | 82.83% (25,088 of 30,290 cycles), 0.600 times the dense cycles | `make perf` (`perf-sparse`) |
+| The same SPARSE layer at an IN plane pitch of 0 modulo 4, array busy | none | 50.00% (25,088 of 50,175 cycles), 1.009 times the dense cycles | `make perf` (`perf-sparse`) |
 
-The requirements set no figure for stride-2 F(2x2). The two targets given
-for the 112x112x64-to-64 layer are the design's own aims, which `make perf`
-prints beside its figures without failing on them.
+The requirements set no figure for stride-2 F(2x2) or SPARSE. The targets
+given for the 112x112x64-to-64 stride-2 layer and the 56x56x64-to-64 SPARSE
+layer are the design's own aims, which `make perf` prints beside its figures
+without failing on them.
 
 Deep and narrow INT8 layers, all from `make perf-deep`, with 150-cycle reads
 and ready low on 20% of cycles. Array busy counts from the first to the last
