@@ -92,13 +92,20 @@ tile, and the read bytes are compared with the least that the layer needs.
 | 28x28x128-to-128 direct | resident | 138,015 | 99.98% (129,024 of 129,055) | 399,616 against 249,856 (1.60 times) |
 | 14x14x256-to-256 F(2x2) | resident | 59,342 | 99.94% (50,176 of 50,207) | 931,488 against 644,096 (1.45 times) |
 | 14x14x256-to-256 direct | resident | 138,045 | 99.98% (129,024 of 129,055) | 866,848 against 644,096 (1.35 times) |
+| 14x14x256-to-256 F(2x2) SPARSE | resident | 55,213 | 52.73% (25,088 of 47,582) | 1,287,040 against 906,240 (1.42 times) |
 | 7x7x512-to-512 F(2x2) | resident | 141,693 | 48.72% (65,536 of 134,510) | 3,167,360 against 2,392,576 (1.32 times) |
 | 7x7x512-to-512 F(2x2) | streaming with KEEP | 118,827 | 58.26% (65,536 of 112,494) | 2,400,384 against 2,392,576 (1.00 times) |
 | 7x7x512-to-512 direct | resident | 413,723 | 63.64% (258,048 of 405,500) | 3,164,544 against 2,392,576 (1.32 times) |
+| 7x7x512-to-512 F(2x2) SPARSE | resident | 202,813 | 16.75% (32,768 of 195,580) | 4,814,976 against 3,441,152 (1.40 times) |
 | 7x7x2,048-to-512 F(2x2) | streaming with KEEP | 441,260 | 61.29% (262,144 of 427,696) | 9,552,416 against 9,545,728 (1.00 times) |
 | 7x7x2,048-to-512 direct | streaming with KEEP | 1,639,334 | 63.64% (1,032,192 of 1,622,012) | 9,557,408 against 9,545,728 (1.00 times) |
 | Two chained 14x14x256-to-256 F(2x2), the second reading the first's output from the scratchpad with FENCE | resident | 117,124 | 92.43% (100,352 of 108,576), each layer 99.94% (50,176 of 50,207), 8,162 idle cycles at the boundary | 1,455,616 against 1,238,016 (1.18 times) |
 
+A SPARSE layer's least bytes count its sets, so they exceed the dense
+layer's. On 14x14x256-to-256 SPARSE takes 0.93 times the cycles of dense
+F(2x2), and on 7x7x512-to-512, whose 16-tile passes are shorter than a set's
+fill and whose weight groups reload the input, 1.43 times, as the
+specification's rule for when SPARSE pays expects.
 The requirements set no figure for these layers. For the 7x7x2,048-to-512
 F(2x2) layer the project aims at coming within 10% of the 71.1% that its
 weight reads allow, at least 64.0%, and that aim is not met.
