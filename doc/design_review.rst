@@ -324,7 +324,10 @@ The review also found these to hold:
 - A product fits 22 bits, the lane sum 27 bits, the accumulator 2^32, the
   output transform 2^35.2 (37 bits) and the sum of position (1, 1) 2^23
   inside its 26-bit register. Clamping the transform's result to 36 bits
-  before the correction changes no int32 result.
+  before the correction changes no int32 result. A search over the extreme
+  input tiles later bounded the output transform more tightly, at 2^34.9,
+  inside 36 bits, so the design has no clamp (see the interface
+  specification, Accumulator bound).
 - At an IN row pitch of 4 modulo 16 and a plane pitch of 2 modulo 4 the 8
   words of a steady step and the 16 of a first tile fall in distinct banks.
 - A band's 1,792 compute cycles hide the next band's load of about 870.
