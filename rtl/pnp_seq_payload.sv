@@ -42,8 +42,16 @@ module pnp_seq_payload
     input addr_t i_grp_in_addr,
     input addr_t i_grp_res_addr,
     input addr_t i_grp_out_addr,
-    input tile_t i_band_tr0,
-    input tile_t i_band_ntr,
+    input addr_t i_next_wgt_addr,
+    input addr_t i_next_par_addr,
+    input addr_t i_next_in_addr,
+    input addr_t i_next_res_addr,
+    input tile_t i_band_row0,
+    input tile_t i_band_rows,
+    input tile_t i_next_band_row0,
+    input tile_t i_next_band_rows,
+    input tile_t i_store_row0,
+    input logic [DIM_W-1:0] i_store_rows,
     input logic i_band_half,
     input logic i_band_first,
     input tile_t i_bt_tr,
@@ -53,11 +61,13 @@ module pnp_seq_payload
     input cnt_t i_bt_tiles,
     input logic i_bt_first,
     input logic i_bt_last,
+    input tile_t i_batch_row0,
     input blk_t i_ob,
     input blk_t i_ob_off,
     input logic [WBUF_AW-2:0] i_wgt_word,
     input logic [6:0] i_par_word,
     input spad_addr_t i_dw_plane,
+    input addr_t i_ob_par_addr,
     input logic i_par_half,
     input logic i_ld_next,
     input blk_t i_ld_nob_held,
@@ -99,25 +109,14 @@ module pnp_seq_payload
     return ((DIM_W'(rows) - DIM_W'(1)) << stride2) + k;
   endfunction
 
-  // Output rows of the band and of the batch
-  tile_t band_row0;
-  tile_t band_rows;
+  // Output rows of the batch and the store image
   tile_t batch_row0;
-  tile_t store_row0;
   tile_t store_h;
   tile_t store_w;
-  logic [DIM_W-1:0] store_rows_full;
-  logic [DIM_W-1:0] store_rows;
 
-  assign band_row0 = tile_px(i_cfg.wino_s2, th_log, i_band_tr0);
-  assign band_rows = tile_px(i_cfg.wino_s2, th_log, i_band_ntr);
   assign batch_row0 = tile_px(i_cfg.wino_s2, th_log, i_bt_tr);
-  assign store_row0 = i_cfg.pooled ? band_row0 >> 1 : band_row0;
   assign store_h = i_cfg.pooled ? i_cfg.out_h >> 1 : i_cfg.out_h;
   assign store_w = i_cfg.pooled ? i_cfg.out_w >> 1 : i_cfg.out_w;
-  assign store_rows_full = i_cfg.pooled ? DIM_W'(band_rows >> 1) : DIM_W'(band_rows);
-  assign store_rows = (DIM_W'(store_h - store_row0) < store_rows_full) ?
-      DIM_W'(store_h - store_row0) : store_rows_full;
 
   // Load one band ahead of the tasks, so that a band's input arrives while the
   // band before it computes. The load of band b + 1 is emitted after the tasks of
@@ -126,9 +125,8 @@ module pnp_seq_payload
   logic  ld_new_strip;
   tile_t ld_strip_tc0;
   tile_t ld_strip_ntc;
-  tile_t ld_tr0;
-  tile_t ld_ntr;
   tile_t ld_row0;
+  tile_t ld_rows;
   logic  ld_half;
   logic  ld_grp_half;
   blk_t  ld_ob0;
@@ -143,24 +141,21 @@ module pnp_seq_payload
   assign o_ld_more = !i_ld_next || !(i_last_band && i_last_group && i_last_strip);
   assign ld_strip_tc0 = ld_new_strip ? i_next_tc0 : i_strip_tc0;
   assign ld_strip_ntc = ld_new_strip ? i_next_ntc : i_strip_ntc;
-  assign ld_tr0 = (i_ld_next && !i_last_band) ? i_band_tr0 + i_band_ntr :
-      (i_ld_next ? '0 : i_band_tr0);
-  assign ld_ntr = !i_ld_next ? i_band_ntr : (((i_cfg.tr - ld_tr0) < TILE_W'(i_cfg.band_rows)) ?
-      (i_cfg.tr - ld_tr0) : TILE_W'(i_cfg.band_rows));
-  assign ld_row0 = tile_px(i_cfg.wino_s2, th_log, ld_tr0);
+  assign ld_row0 = i_ld_next ? i_next_band_row0 : i_band_row0;
+  assign ld_rows = i_ld_next ? i_next_band_rows : i_band_rows;
   assign ld_half = i_band_half ^ i_ld_next;
   assign ld_grp_half = i_grp_half ^ ld_new_group;
   assign ld_ob0 = ld_new_strip ? '0 : (ld_new_group ? i_ob0 + i_nob : i_ob0);
   assign o_ld_nob = !ld_new_group ? i_nob : (((i_cfg.ob - ld_ob0) < BLK_W'(i_cfg.blocks)) ?
       (i_cfg.ob - ld_ob0) : BLK_W'(i_cfg.blocks));
   assign ld_wgt_addr = ld_new_strip ? i_desc.wgt_addr :
-      i_grp_wgt_addr + (ld_new_group ? addr_t'(i_cfg.group_wgt_bytes) : '0);
+      (ld_new_group ? i_next_wgt_addr : i_grp_wgt_addr);
   assign ld_par_addr = ld_new_strip ? i_desc.par_addr :
-      i_grp_par_addr + (ld_new_group ? addr_t'(i_cfg.blocks) * addr_t'(LANES * 16) : '0);
+      (ld_new_group ? i_next_par_addr : i_grp_par_addr);
   assign ld_in_addr = ld_new_strip ? i_desc.in_addr :
-      i_grp_in_addr + (ld_new_group ? addr_t'(i_cfg.group_in_stride) : '0);
+      (ld_new_group ? i_next_in_addr : i_grp_in_addr);
   assign ld_res_addr = ld_new_strip ? i_desc.res_addr :
-      i_grp_res_addr + (ld_new_group ? addr_t'(i_cfg.group_res_stride) : '0);
+      (ld_new_group ? i_next_res_addr : i_grp_res_addr);
 
   // Load and store payloads
   dma_task_t load;
@@ -169,7 +164,7 @@ module pnp_seq_payload
   logic [DIM_W-1:0] batch_in_rows;
   logic [DIM_W-1:0] band_in_rows;
 
-  assign band_in_rows = in_rows_of(i_cfg.stride2, k_size, tile_px(i_cfg.wino_s2, th_log, ld_ntr));
+  assign band_in_rows = in_rows_of(i_cfg.stride2, k_size, ld_rows);
   assign batch_in_rows = in_rows_of(
       i_cfg.stride2, k_size, tile_px(i_cfg.wino_s2, th_log, TILE_W'(i_bt_nrows))
   );
@@ -193,7 +188,7 @@ module pnp_seq_payload
       T_PAR, T_SPAR: begin
         load.kind = TASK_LOAD_PAR;
         load.slot = ((i_state == T_PAR) ? ld_grp_half : i_par_half) ? SLOT_PAR1 : SLOT_PAR0;
-        load.ext_addr = (i_state == T_PAR) ? ld_par_addr : i_desc.par_addr + (addr_t'(i_ob) << 7);
+        load.ext_addr = (i_state == T_PAR) ? ld_par_addr : i_ob_par_addr;
         load.lin_words = (i_state == T_PAR) ? 14'(i_ld_nob_held * BLK_W'(PAR_WORDS)) :
             14'(PAR_WORDS);
         load.lin_dst = WBUF_AW'({((i_state == T_PAR) ? ld_grp_half : i_par_half), 7'd0});
@@ -209,7 +204,7 @@ module pnp_seq_payload
         load.img_w = DIM_W'(i_cfg.out_w);
         load.img_h = DIM_W'(i_cfg.out_h);
         load.cols = DIM_W'(tile_px(i_cfg.wino_s2, tw_log, ld_strip_ntc));
-        load.rows = DIM_W'(tile_px(i_cfg.wino_s2, th_log, ld_ntr));
+        load.rows = DIM_W'(ld_rows);
         load.planes = 11'(i_cfg.stream ? i_cfg.ob : i_ld_nob_held);
         load.pad_value = {2{i_desc.post.zp_res}};
         load.sp.base = i_desc.res_base[ld_half];
@@ -231,8 +226,7 @@ module pnp_seq_payload
         if (i_state == T_SIN) begin
           load.slot = i_chunk_half ? SLOT_IN1 : SLOT_IN0;
           load.ext_addr = i_chunk_in_addr;
-          load.y0 = in_y0_of(i_cfg.stride2, i_cfg.pad,
-                             tile_px(i_cfg.wino_s2, th_log, i_band_tr0 + i_bt_tr));
+          load.y0 = in_y0_of(i_cfg.stride2, i_cfg.pad, i_batch_row0);
           load.rows = batch_in_rows;
           load.planes = 11'(i_nib);
           load.sp.base = i_desc.in_base[i_chunk_half];
@@ -260,11 +254,11 @@ module pnp_seq_payload
     store.ext_row_pitch = i_desc.out_row_pitch;
     store.ext_plane_pitch = i_desc.out_plane_pitch;
     store.x0 = (DIM_W + 1)'(i_store_col0);
-    store.y0 = (DIM_W + 1)'(store_row0);
+    store.y0 = (DIM_W + 1)'(i_store_row0);
     store.img_w = DIM_W'(store_w);
     store.img_h = DIM_W'(store_h);
     store.cols = DIM_W'(i_store_cols);
-    store.rows = store_rows;
+    store.rows = i_store_rows;
     store.planes = 11'(i_cfg.stream ? i_cfg.ob : i_nob);
     store.sp.base = i_desc.out_base[i_band_half];
     store.sp.row_pitch = i_desc.out_rp;

@@ -68,6 +68,37 @@ module pnp_seq_tiler
   tile_t band_ntr_r;
   logic band_half_r;
   logic band_first_r;
+  logic last_band_r;
+  tile_t band_left;
+  tile_t band_ntr_nxt;
+  logic last_band_nxt;
+
+  // Pixel rows of the band, next band, store and batch
+  tile_t band_row0_r;
+  tile_t band_rows_r;
+  tile_t next_band_tr0_r;
+  tile_t next_band_row0_r;
+  tile_t next_band_rows_r;
+  tile_t next_band_ntr;
+  tile_t store_row0_r;
+  logic [DIM_W-1:0] store_rows_r;
+  tile_t store_row0_nxt;
+  tile_t store_h;
+  logic [DIM_W-1:0] store_rows_full;
+  tile_t batch_row0_r;
+
+  // Addresses of the next weight group, in halves
+  localparam int unsigned ADDR_LO_W = AXI_AW / 2;
+  localparam int unsigned ADDR_HI_W = AXI_AW - ADDR_LO_W;
+  localparam int unsigned GROUP_ADDRS = 4;
+  addr_t [GROUP_ADDRS-1:0] group_addr;
+  addr_t [GROUP_ADDRS-1:0] group_step;
+  logic [GROUP_ADDRS-1:0][ADDR_LO_W:0] next_addr_lo_r;
+  logic [GROUP_ADDRS-1:0][ADDR_HI_W-1:0] next_addr_hi_r;
+  addr_t next_wgt_addr;
+  addr_t next_par_addr;
+  addr_t next_in_addr;
+  addr_t next_res_addr;
 
   // Batch
   tile_t bt_tr_r;
@@ -85,6 +116,7 @@ module pnp_seq_tiler
   logic [6:0] par_word_r;
   spad_addr_t dw_plane_r;
   addr_t ob_wgt_addr_r;
+  addr_t ob_par_addr_r;
   logic par_half_r;
 
   // Load band, one ahead in the resident order
@@ -106,6 +138,7 @@ module pnp_seq_tiler
   blk_t chunk_next;
   blk_t chunk_left;
 
+  logic [2:0] th_log;
   logic stop_now;
   logic strip_next;
   logic seg_mode;
@@ -118,6 +151,7 @@ module pnp_seq_tiler
   logic last_band;
   logic last_strip;
   logic last_group;
+  logic last_group_r;
   logic last_ob_group;
   logic last_ob_layer;
   logic last_chunk;
@@ -126,10 +160,12 @@ module pnp_seq_tiler
   logic ld_more;
   blk_t ld_nob;
 
+  assign th_log = 3'(tile_h_log(cfg_r.mode));
+
   // Group, block and chunk limits
   assign nob_next = ((cfg_r.ob - ob0_r) < BLK_W'(cfg_r.blocks)) ? (cfg_r.ob - ob0_r) :
       BLK_W'(cfg_r.blocks);
-  assign last_group = (ob0_r + nob_r == cfg_r.ob);
+  assign last_group = last_group_r;
   assign last_ob_group = (ob_off_r + BLK_W'(1) == nob_r);
   assign last_ob_layer = (ob_r + BLK_W'(1) == cfg_r.ob);
   assign last_chunk = (ib0_r + nib_r == cfg_r.ib);
@@ -140,7 +176,38 @@ module pnp_seq_tiler
   assign chunk_step = cfg_r.sparse ? BLK_W'(2) : BLK_W'(1);
   assign chunk_next = (big_left_r > BLK_W'(1)) ? cfg_r.chunk_max : cfg_r.chunk_max - chunk_step;
   assign chunk_left = cfg_r.ib - ib0_r - nib_r;
-  assign last_band = (band_tr0_r + band_ntr_r == cfg_r.tr);
+
+  // Size the band. The band is the last when no more than BAND_ROWS tile rows are
+  // left, which is the same as band_tr0_r + band_ntr_r reaching TR.
+  assign band_left = cfg_r.tr - band_tr0_r;
+  assign band_ntr_nxt = (band_left < TILE_W'(cfg_r.band_rows)) ? band_left :
+      TILE_W'(cfg_r.band_rows);
+  assign last_band_nxt = !(TILE_W'(cfg_r.band_rows) < band_left);
+  assign last_band = last_band_r;
+
+  // Size the next band, one cycle after its first row
+  assign next_band_ntr = ((cfg_r.tr - next_band_tr0_r) < TILE_W'(cfg_r.band_rows)) ?
+      (cfg_r.tr - next_band_tr0_r) : TILE_W'(cfg_r.band_rows);
+
+  // Step the group addresses. The add is split over two cycles, with the carry
+  // of the low half registered, and its result is read three cycles or more
+  // after a group starts.
+  assign group_addr = {grp_res_addr_r, grp_in_addr_r, grp_par_addr_r, grp_wgt_addr_r};
+  assign group_step = {
+    addr_t'(cfg_r.group_res_stride),
+    addr_t'(cfg_r.group_in_stride),
+    addr_t'(cfg_r.blocks) * addr_t'(LANES * 16),
+    addr_t'(cfg_r.group_wgt_bytes)
+  };
+  assign next_wgt_addr = {next_addr_hi_r[0], next_addr_lo_r[0][ADDR_LO_W-1:0]};
+  assign next_par_addr = {next_addr_hi_r[1], next_addr_lo_r[1][ADDR_LO_W-1:0]};
+  assign next_in_addr = {next_addr_hi_r[2], next_addr_lo_r[2][ADDR_LO_W-1:0]};
+  assign next_res_addr = {next_addr_hi_r[3], next_addr_lo_r[3][ADDR_LO_W-1:0]};
+
+  // Clip the store rows to the image
+  assign store_row0_nxt = cfg_r.pooled ? band_row0_r >> 1 : band_row0_r;
+  assign store_h = cfg_r.pooled ? cfg_r.out_h >> 1 : cfg_r.out_h;
+  assign store_rows_full = cfg_r.pooled ? DIM_W'(band_rows_r >> 1) : DIM_W'(band_rows_r);
 
   // Column strips
   pnp_seq_strip u_strip (
@@ -204,6 +271,18 @@ module pnp_seq_tiler
       band_ntr_r <= '0;
       band_half_r <= 1'b0;
       band_first_r <= 1'b0;
+      last_band_r <= 1'b0;
+      last_group_r <= 1'b0;
+      band_row0_r <= '0;
+      band_rows_r <= '0;
+      next_band_tr0_r <= '0;
+      next_band_row0_r <= '0;
+      next_band_rows_r <= '0;
+      store_row0_r <= '0;
+      store_rows_r <= '0;
+      batch_row0_r <= '0;
+      next_addr_lo_r <= '0;
+      next_addr_hi_r <= '0;
       bt_tr_r <= '0;
       bt_tc_r <= '0;
       bt_nrows_r <= '0;
@@ -217,6 +296,7 @@ module pnp_seq_tiler
       par_word_r <= '0;
       dw_plane_r <= '0;
       ob_wgt_addr_r <= '0;
+      ob_par_addr_r <= '0;
       par_half_r <= 1'b0;
       ib0_r <= '0;
       nib_r <= '0;
@@ -291,8 +371,11 @@ module pnp_seq_tiler
 
         // Start a band
         T_BAND: begin
-          band_ntr_r <= ((cfg_r.tr - band_tr0_r) < TILE_W'(cfg_r.band_rows)) ?
-              (cfg_r.tr - band_tr0_r) : TILE_W'(cfg_r.band_rows);
+          band_ntr_r <= band_ntr_nxt;
+          last_band_r <= last_band_nxt;
+          band_row0_r <= tile_px(cfg_r.wino_s2, th_log, band_tr0_r);
+          band_rows_r <= tile_px(cfg_r.wino_s2, th_log, band_ntr_nxt);
+          next_band_tr0_r <= last_band_nxt ? '0 : band_tr0_r + TILE_W'(cfg_r.band_rows);
           bt_tr_r <= '0;
           bt_tc_r <= '0;
           bt_first_r <= 1'b1;
@@ -346,6 +429,7 @@ module pnp_seq_tiler
           par_word_r <= '0;
           dw_plane_r <= desc_r.in_base[band_half_r];
           ob_wgt_addr_r <= desc_r.wgt_addr;
+          ob_par_addr_r <= desc_r.par_addr;
           state_r <= cfg_r.stream ? T_SPAR : T_TASK;
         end
 
@@ -420,6 +504,7 @@ module pnp_seq_tiler
               par_half_r <= !par_half_r;
               ob_r <= ob_r + 1'b1;
               ob_wgt_addr_r <= ob_wgt_addr_r + addr_t'(cfg_r.ob_wgt_bytes);
+              ob_par_addr_r <= ob_par_addr_r + addr_t'(LANES * 16);
               if (!last_ob_layer) begin
                 state_r <= T_SPAR;
               end else begin
@@ -465,10 +550,10 @@ module pnp_seq_tiler
             end else begin
               ob0_r <= ob0_r + nob_r;
               grp_half_r <= !grp_half_r;
-              grp_wgt_addr_r <= grp_wgt_addr_r + addr_t'(cfg_r.group_wgt_bytes);
-              grp_par_addr_r <= grp_par_addr_r + addr_t'(cfg_r.blocks) * addr_t'(LANES * 16);
-              grp_in_addr_r <= grp_in_addr_r + addr_t'(cfg_r.group_in_stride);
-              grp_res_addr_r <= grp_res_addr_r + addr_t'(cfg_r.group_res_stride);
+              grp_wgt_addr_r <= next_wgt_addr;
+              grp_par_addr_r <= next_par_addr;
+              grp_in_addr_r <= next_in_addr;
+              grp_res_addr_r <= next_res_addr;
               grp_out_addr_r <= grp_out_addr_r + addr_t'(cfg_r.group_out_stride);
               state_r <= T_GROUP;
             end
@@ -477,6 +562,22 @@ module pnp_seq_tiler
 
         default: state_r <= T_IDLE;
       endcase
+
+      // Follow the band, batch and group registers. Nothing reads these before
+      // they settle (checked below).
+      next_band_row0_r <= tile_px(cfg_r.wino_s2, th_log, next_band_tr0_r);
+      next_band_rows_r <= tile_px(cfg_r.wino_s2, th_log, next_band_ntr);
+      last_group_r <= (ob0_r + nob_r == cfg_r.ob);
+      store_row0_r <= store_row0_nxt;
+      store_rows_r <= (DIM_W'(store_h - store_row0_nxt) < store_rows_full) ?
+          DIM_W'(store_h - store_row0_nxt) : store_rows_full;
+      batch_row0_r <= band_row0_r + tile_px(cfg_r.wino_s2, th_log, bt_tr_r);
+      for (int i = 0; i < GROUP_ADDRS; i++) begin
+        next_addr_lo_r[i] <= {1'b0, group_addr[i][ADDR_LO_W-1:0]} +
+            {1'b0, group_step[i][ADDR_LO_W-1:0]};
+        next_addr_hi_r[i] <= group_addr[i][AXI_AW-1:ADDR_LO_W] +
+            group_step[i][AXI_AW-1:ADDR_LO_W] + ADDR_HI_W'(next_addr_lo_r[i][ADDR_LO_W]);
+      end
       if (stop_now) state_r <= T_IDLE;
     end
   end
@@ -525,8 +626,16 @@ module pnp_seq_tiler
       .i_grp_in_addr(grp_in_addr_r),
       .i_grp_res_addr(grp_res_addr_r),
       .i_grp_out_addr(grp_out_addr_r),
-      .i_band_tr0(band_tr0_r),
-      .i_band_ntr(band_ntr_r),
+      .i_next_wgt_addr(next_wgt_addr),
+      .i_next_par_addr(next_par_addr),
+      .i_next_in_addr(next_in_addr),
+      .i_next_res_addr(next_res_addr),
+      .i_band_row0(band_row0_r),
+      .i_band_rows(band_rows_r),
+      .i_next_band_row0(next_band_row0_r),
+      .i_next_band_rows(next_band_rows_r),
+      .i_store_row0(store_row0_r),
+      .i_store_rows(store_rows_r),
       .i_band_half(band_half_r),
       .i_band_first(band_first_r),
       .i_bt_tr(bt_tr_r),
@@ -536,11 +645,13 @@ module pnp_seq_tiler
       .i_bt_tiles(bt_tiles_r),
       .i_bt_first(bt_first_r),
       .i_bt_last(bt_last_r),
+      .i_batch_row0(batch_row0_r),
       .i_ob(ob_r),
       .i_ob_off(ob_off_r),
       .i_wgt_word(wgt_word_r),
       .i_par_word(par_word_r),
       .i_dw_plane(dw_plane_r),
+      .i_ob_par_addr(ob_par_addr_r),
       .i_par_half(par_half_r),
       .i_ld_next(ld_next_r),
       .i_ld_nob_held(ld_nob_r),
@@ -585,6 +696,71 @@ module pnp_seq_tiler
 
   // Check KEEP only streams
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy && cfg_r.keep |-> cfg_r.stream);
+
+  // Reference values of the kept registers
+  logic ref_last_band;
+  tile_t ref_ld_tr0;
+  tile_t ref_ld_ntr;
+  tile_t ref_band_row0;
+  tile_t ref_band_rows;
+  tile_t ref_store_row0;
+  logic [DIM_W-1:0] ref_store_rows_full;
+  logic [DIM_W-1:0] ref_store_rows;
+
+  assign ref_last_band = (band_tr0_r + band_ntr_r == cfg_r.tr);
+  assign ref_ld_tr0 = (ld_next_r && !ref_last_band) ? band_tr0_r + band_ntr_r :
+      (ld_next_r ? '0 : band_tr0_r);
+  assign ref_ld_ntr = !ld_next_r ? band_ntr_r : (((cfg_r.tr - ref_ld_tr0) < TILE_W'(cfg_r.band_rows)) ?
+      (cfg_r.tr - ref_ld_tr0) : TILE_W'(cfg_r.band_rows));
+  assign ref_band_row0 = tile_px(cfg_r.wino_s2, th_log, band_tr0_r);
+  assign ref_band_rows = tile_px(cfg_r.wino_s2, th_log, band_ntr_r);
+  assign ref_store_row0 = cfg_r.pooled ? ref_band_row0 >> 1 : ref_band_row0;
+  assign ref_store_rows_full = cfg_r.pooled ? DIM_W'(ref_band_rows >> 1) : DIM_W'(ref_band_rows);
+  assign ref_store_rows = (DIM_W'(store_h - ref_store_row0) < ref_store_rows_full) ?
+      DIM_W'(store_h - ref_store_row0) : ref_store_rows_full;
+
+  // Check the band flag from the band's start to its store
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(state_r inside {T_IDLE, T_STRIP, T_GROUP, T_BAND}) |->
+                   last_band_r == ref_last_band);
+
+  // Check the group flag from the first band's start
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(state_r inside {T_IDLE, T_STRIP, T_GROUP, T_BAND}) |->
+                   last_group_r == (ob0_r + nob_r == cfg_r.ob));
+
+  // Check the rows of every band load
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r inside {T_IN, T_RES}) |->
+                   ((ld_next_r ? next_band_row0_r : band_row0_r) ==
+                    tile_px(
+      cfg_r.wino_s2, th_log, ref_ld_tr0
+  )) && ((ld_next_r ? next_band_rows_r : band_rows_r) == tile_px(
+      cfg_r.wino_s2, th_log, ref_ld_ntr
+  )));
+
+  // Check the rows of every store and chunk load
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r == T_STORE) |->
+                   (store_row0_r == ref_store_row0) && (store_rows_r == ref_store_rows));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r == T_SIN) |->
+                   batch_row0_r == tile_px(
+      cfg_r.wino_s2, th_log, band_tr0_r + bt_tr_r
+  ));
+
+  // Check the next group's addresses wherever they are read
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r inside {T_WGT, T_PAR, T_IN, T_RES, T_STORE}) |->
+                   (next_wgt_addr == grp_wgt_addr_r + addr_t'(cfg_r.group_wgt_bytes)) &&
+                   (next_par_addr == grp_par_addr_r + addr_t'(cfg_r.blocks) * addr_t'(LANES * 16)) &&
+                   (next_in_addr == grp_in_addr_r + addr_t'(cfg_r.group_in_stride)) &&
+                   (next_res_addr == grp_res_addr_r + addr_t'(cfg_r.group_res_stride)));
+
+  // Check the parameter address of each streaming output block
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r == T_SPAR) |->
+                   ob_par_addr_r == desc_r.par_addr + (addr_t'(ob_r) << 7));
 `endif
 
 endmodule
