@@ -28,7 +28,7 @@ Weaknesses
    * - Sparse correction term
      - the post-processing holds four times the correction term of a sparse job in 35 signed bits, which the specification's bound of 2^23 on the weight sum of position (1, 1) keeps below 2^34. A weight sum beyond that bound, which no legal set gives, would wrap the term instead of saturating step 3. The testbench drives weight sums up to that bound only.
    * - CI time on two processors
-     - the latest run of ``.ci/run`` used 10,625 s of processor time, about 5,300 s on 2 processors against the two-hour budget (the README, CI, gives each step). The run before it used 15,746 s, because its coverage list missed a new cover point and ``make coverage`` then ran every case (6,593 s against 1,175 s). A new case that reaches a point that the listed cases miss brings that fallback back, so choose the list again (``make coverage-select``) whenever cases or cover points are added. In ``make mutants`` the two waived rows run their whole lists, and M49 and M50 are killed only by cases late in the post-processing list (about 380 s each). Every top-level case compiles the design again in the simulator, about 1.5 s for each of some 400 cases.
+     - a run of ``.ci/run`` on the 8-processor machine, shared with other work, used 13,884 s of processor time before the sparse cases came in (the README, CI, gives each step), which is more than the 7,200 s that two processors give in CI's two hours. The waived mutant rows now run one case each, and M49 and M50 start with the case that kills them, which saves about 950 s. The sparse cases add to ``make test`` and, until the coverage list is chosen again (``make coverage-select``, which runs every case), ``make coverage`` runs every case that the list does not name. Every top-level case compiles the design again in the simulator, about 1.5 s for each of some 490 cases, because the simulator keeps no compile between runs that start from a random two-state value.
    * - Stride-2 F(2x2) at other IN row pitches
      - the phase rows of an INT8 step fall in distinct banks only at an IN row pitch of 2 modulo 16 words. At 4 modulo 16, the pitch that suits the other modes, the 112x112x64-to-64 INT8 layer with PAD keeps the array busy in 50.00% of cycles from first to last tile (92,416 of 184,831) and takes 197,790 cycles, 1.263 times direct stride 2, against 98.31% and 0.683 times at 2 modulo 16 (``make perf``, ``measure_112x112_stride2_f2_pitch4`` and ``measure_112x112_stride2_f2``). Give a stride-2 F(2x2) layer an IN row pitch of 2 modulo 16 where its regions allow it.
    * - Stride-2 F(2x2) with a 7x7 output
@@ -50,7 +50,7 @@ Weaknesses
    * - DMA short rows
      - a box of 7-pixel INT8 rows (a 7x7 image of 256 channel blocks with one pad pixel at each side) is read in 209 shared bursts but reaches only 42.5% of the read bandwidth at 150-cycle latency and 42.0% at 200 (``make dma-bw``). The realigner is the limit: each row of 10 pixels writes 5 scratchpad words in 3 chunks, one chunk a cycle, pad rows included. Write bandwidth is not measured.
    * - Load of the CI run
-     - every job of a CI run holds one slot for each processor that it keeps busy (the README, CI, Slots), a simulator run two. The one run of ``.ci/run`` on this runner was made on the 8-processor machine shared with other work, whose load average (12 to 27) counts the other jobs, so the load of a run alone is not known. The run's own process tree, sampled every 5 s, had 7.7 threads running or ready on average against its 8 slots, more than 10 in 60 of 776 samples and at most 30. Most of those came while the model's self-checks ran: for about five minutes in all they kept 8 to 24 threads busy on their one slot, most likely the thread pools of the onnxruntime sessions of the cross-checks, which take every core by default and which the runner cannot limit from outside the checks. One sample came from slang, which then parsed on 8 threads and now parses on one.
+     - every job of a CI run holds one slot for each processor that it keeps busy (the README, CI, Slots), a simulator run two. The one run of ``.ci/run`` on this runner was made on the 8-processor machine shared with other work, whose load average (12 to 27) counts the other jobs, so the load of a run alone is not known. The run's own process tree, sampled every 5 s, had 7.7 threads running or ready on average against its 8 slots, more than 10 in 60 of 776 samples and at most 30. Most of those came while the model's self-checks ran: for about five minutes in all they kept 8 to 24 threads busy on their one slot, the thread pools of the onnxruntime sessions of the cross-checks, which take every core by default. Those sessions now run on one thread. One sample came from slang, which then parsed on 8 threads and now parses on one.
    * - Descriptors in flight
      - the command processor keeps at most 8 handed-over descriptors that have not completed, but the sequencer takes at most 4 started layers and holds one more, so at most 5 descriptors are in flight and the next hand-over waits.
    * - No load lookahead across layers
