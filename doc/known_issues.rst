@@ -50,7 +50,7 @@ Weaknesses
    * - DMA short rows
      - a box of 7-pixel INT8 rows (a 7x7 image of 256 channel blocks with one pad pixel at each side) is read in 209 shared bursts but reaches only 42.5% of the read bandwidth at 150-cycle latency and 42.0% at 200 (``make dma-bw``). The realigner is the limit: each row of 10 pixels writes 5 scratchpad words in 3 chunks, one chunk a cycle, pad rows included. Write bandwidth is not measured.
    * - Load of the CI run
-     - every job of a CI run holds one slot for each processor that it keeps busy (the README, CI, Slots), a simulator run two. The one run of ``.ci/run`` on this runner was made on the 8-processor machine shared with other work, whose load average (12 to 27) counts the other jobs, so the load of a run alone is not known. The run's own process tree, sampled every 5 s, had 7.7 threads running or ready on average against its 8 slots, more than 10 in 60 of 776 samples and at most 30. Most of those came while the model's self-checks ran: for about five minutes in all they kept 8 to 24 threads busy on their one slot, the thread pools of the onnxruntime sessions of the cross-checks, which take every core by default. Those sessions now run on one thread. One sample came from slang, which then parsed on 8 threads and now parses on one.
+     - every job of a CI run holds one slot for each processor that it keeps busy (the README, CI, Slots), a simulator run two. The one run of ``.ci/run`` on this runner was made on the 8-processor machine shared with other work, whose load average (12 to 27) counts the other jobs, so the load of a run alone is not known. The run's own process tree, sampled every 5 s, had 7.7 threads running or ready on average against its 8 slots, more than 10 in 60 of 776 samples and at most 30. Most of those came while the model's self-checks ran: for about five minutes in all they kept 8 to 24 threads busy on their one slot, most likely the thread pools of the onnxruntime sessions of the cross-checks, which take every core by default. Those sessions now run on one thread, and the load has not been measured since. One sample came from slang, which then parsed on 8 threads and now parses on one.
    * - Descriptors in flight
      - the command processor keeps at most 8 handed-over descriptors that have not completed, but the sequencer takes at most 4 started layers and holds one more, so at most 5 descriptors are in flight and the next hand-over waits.
    * - No load lookahead across layers
