@@ -519,7 +519,7 @@ module pnp_seq_check
   pnp_seq_mul #(
       .A_W(32),
       .B_W(16),
-      .DIGIT_W(4)
+      .DIGIT_W(2)
   ) u_mul (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
