@@ -116,14 +116,14 @@ The full-size design is synthesized unit by unit and timed whole by
 `make synth`. On the release 1.0 RTL every path of the layout estimate and
 the timing of the whole design meet 400 MHz at the slow corner, the whole
 design with 6 ps to spare (two runs, the same figure), with 2,599,694 cells
-and 842,215 um2. On the current RTL, with stride-2 F(2x2), every path of the
-layout estimate still meets the clock, but the timing of the whole design
-misses it by 36 ps (1.4% of the period), with 2,647,694 cells and
-847,433 um2. Its worst path is a partial product of the INT8 post-processing
-lanes' requantization. The miss is listed in Known issues, Synthesis and
-layout, with the two attempts that brought it down from 147 ps. `make gls`
-passes on the netlists of both. It leaves reset from X with every control
-output known and runs one top-level case.
+and 842,215 um2. On the current RTL, with stride-2 F(2x2) and SPARSE, every
+path of the layout estimate still meets the clock, but the timing of the
+whole design misses it by 76 ps (3.0% of the period), with 2,765,816 cells
+and 866,140 um2. Its worst path is a 40-bit accumulate of the DMA's load
+walker. Each change made for timing moved the worst path to another unit,
+and Known issues, Synthesis and layout, gives every run. `make gls` passes
+on the netlists. It leaves reset from X with every control output known and
+runs one top-level case.
 
 `make pnr` lays out each unit and `make equiv` proves each routed netlist
 equal to its RTL. On the release 1.0 RTL, and for the five units that
