@@ -73,12 +73,14 @@ mutants: cases
 		$(foreach row,$(MUTANT_WAIVED_CASES),--waived-case $(row)) \
 		$(foreach row,$(MUTANT_FIRST_CASES),--first-case $(row))
 
-# Waived rows run against one case each, which reaches the mutated line, because
-# their outcome is known (dv/mutants/waived.tsv). Under coverage, vpu_reset
-# runs M21's reset line 9 times. acc_fp_directed calls coef_side 2,080 times, and
-# M35 changes its first statement, which every call runs (the coverage build
-# counts no line inside a package function, so the call sites show it).
-MUTANT_WAIVED_CASES := M21=vpu_reset.s9 M35=acc_fp_directed.s19
+# Waived rows and rows proved equivalent run against one case each, which reaches
+# the mutated line, because their outcome is known (dv/mutants/waived.tsv and
+# equivalent.tsv). Under coverage, vpu_reset runs M21's reset line 9 times.
+# acc_fp_directed calls coef_side 2,080 times, and M35 changes its first
+# statement, which every call runs (the coverage build counts no line inside a
+# package function, so the call sites show it). seq_shapes runs the reset and
+# the store rows lines of M60 and M58.
+MUTANT_WAIVED_CASES := M21=vpu_reset.s9 M35=acc_fp_directed.s19 M58=seq_shapes.s1 M60=seq_shapes.s1
 
 # Rows that only a case late in their list kills start with that case, and run
 # the whole list only if it kills nothing. In a CI run M49 and M50 each took

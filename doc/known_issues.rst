@@ -28,7 +28,7 @@ Weaknesses
    * - Sparse correction term
      - the post-processing holds four times the correction term of a sparse job in 35 signed bits, which the specification's bound of 2^23 on the weight sum of position (1, 1) keeps below 2^34. A weight sum beyond that bound, which no legal set gives, would wrap the term instead of saturating step 3. The testbench drives weight sums up to that bound only.
    * - CI time on two processors
-     - a run of ``.ci/run`` on the 8-processor machine, shared with other work, used 13,884 s of processor time before the sparse cases came in (the README, CI, gives each step), which is more than the 7,200 s that two processors give in CI's two hours. The waived mutant rows now run one case each, and M49 and M50 start with the case that kills them, which saves about 950 s. The sparse cases add to ``make test`` and, until the coverage list is chosen again (``make coverage-select``, which runs every case), ``make coverage`` runs every case that the list does not name. Every top-level case compiles the design again in the simulator, about 1.5 s for each of some 490 cases, because the simulator keeps no compile between runs that start from a random two-state value.
+     - a run of ``.ci/run`` on the 8-processor machine, shared with other work, used 13,884 s of processor time before the sparse cases came in (the README, CI, gives each step), which is more than the 7,200 s that two processors give in CI's two hours. The waived and proved mutant rows now run one case each, and M49 and M50 start with the case that kills them, which saves about 950 s. The sparse cases add to ``make test`` and, until the coverage list is chosen again (``make coverage-select``, which runs every case), ``make coverage`` runs every case that the list does not name. Every top-level case compiles the design again in the simulator, about 1.5 s for each of some 490 cases, because the simulator keeps no compile between runs that start from a random two-state value.
    * - Stride-2 F(2x2) at other IN row pitches
      - the phase rows of an INT8 step fall in distinct banks only at an IN row pitch of 2 modulo 16 words. At 4 modulo 16, the pitch that suits the other modes, the 112x112x64-to-64 INT8 layer with PAD keeps the array busy in 50.00% of cycles from first to last tile (92,416 of 184,831) and takes 197,790 cycles, 1.263 times direct stride 2, against 98.31% and 0.683 times at 2 modulo 16 (``make perf``, ``measure_112x112_stride2_f2_pitch4`` and ``measure_112x112_stride2_f2``). Give a stride-2 F(2x2) layer an IN row pitch of 2 modulo 16 where its regions allow it.
    * - Stride-2 F(2x2) with a 7x7 output
@@ -89,7 +89,7 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Item
      - State
    * - Full-size synthesis (``make synth``)
-     - misses 400 MHz at the slow corner by 56 ps, 2.2% of the period, in the timing of the whole design. One run of ``make synth SYN_THREADS=4`` on the RTL with the INT8 post-processing products over two stages gave 2,680,337 cells and 853,013 um2. Its worst path is in the sequencer, from ``u_seq/u_tiler.band_ntr_r`` to ``u_seq/u_load_queue.mem_r``, where the payload of the next band's load task (its first tile row, an add, a compare and the tile-size product of its pixel rows) is formed in the cycle that writes the load queue. The post-processing is no longer the worst. Its products formerly set the worst path, a 16x16 partial product of the requantization formed in one stage (``t_r`` to ``pp_hl_r``, -36 ps on the RTL before). No clock was relaxed and no exception added. Only this one run was made, because its worst path lies in a unit that the change did not touch, so the second run that a fix of the post-processing would have justified was not made. The timing of the whole lists only its worst path, so the post-processing's own worst path in that timing is not known. Per unit (cells, um2, slack against the full period and unused share in ps): cmd 6,474, 916, +37.8, 78.7; dma 82,612, 15,709, +17.8, 48.7; spad 76,165, 452,584, +18.1, 35.7; seq 46,350, 7,075, +64.8, 88.0; itx 217,900, 28,950, +73.3, 129.3; ktx 327,181, 43,561, +54.7, 66.2; mac 992,186, 133,171, +84.0, 129.7; acc 432,332, 98,337, +57.4, 103.3; vpu 499,130, 72,708, +20.8, 13.8; and +11.7 ps for the paths of the top. Synthesis aims at 94% of the period, and ``make synth`` reads each unit's unused share from the estimate and adds it to that unit's slacks.
+     - misses 400 MHz at the slow corner by 76 ps, 3.0% of the period, in the timing of the whole design, on the final RTL with SPARSE (``make synth SYN_THREADS=4``: 2,765,816 cells, 866,140 um2). Its worst path is the DMA load walker's multiply-accumulate (``u_dma/u_ld_walk.mul_acc_r[0]`` to ``mul_acc_r[39]``), a 40-bit sum whose RTL has not changed since release 1.0. Per unit (slack against the full period and unused share in ps): cmd +37.7, 78.7; dma +20.2, 48.8; spad +18.3, 35.8; seq +25.2, 16.2; itx +73.0, 128.6; ktx +68.2, 60.8; mac +76.0, 129.7; acc +77.4, 103.2; vpu +14.1, 13.8; and +11.6 ps for the paths of the top. Three runs were made on the way, each after one change, and each failed a different path. With the INT8 post-processing products over two stages (before SPARSE) it gave -56 ps at the sequencer's next-band load payload (``u_seq/u_tiler.band_ntr_r`` to ``u_seq/u_load_queue.mem_r``), 2,680,337 cells and 853,013 um2, and the post-processing was no longer the worst. With SPARSE and the load payload taken from tiler registers it gave -119 ps at the descriptor check's multiplier (``u_seq/u_check.u_mul.b_r`` to ``partial_r``, a 32x4 digit product), 2,767,051 cells and 866,239 um2, with the sequencer's own estimate down to +16.3 ps. Taking that multiplier two bits a cycle gave the figure above. No clock was relaxed and no exception added. The next step would be to split the walker's accumulate by carry select as the post-processing's adds are.
    * - Full-size synthesis, run before
      - on the RTL with stride-2 F(2x2) and the post-processing products in one stage, ``make synth`` missed by 36 ps at ``u_vpu/g_pixel[0].g_lane[1].u_lane.t_r`` to ``pp_hl_r`` (2,647,694 cells, 847,433 um2, vpu +19.5 ps with 13.8 ps unused). Two earlier rounds had split the lanes' adds by carry select and given the partial products register copies of their operand, and each moved the worst path to the next wide adder or multiplier of the post-processing (-144, -45, -47 and -79 ps). Runs of the same logic differed by about 11 ps.
    * - Post-processing unit synthesis
@@ -340,7 +340,9 @@ Verification limits
    * - SPARSE verification
      - the sequencer's proofs start from dense layers only, so no proof covers a sparse layer's pair passes or chunks; the sequencer bench checks them against its own loop-nest reference, which the sequencer's designer wrote. The kernel transform bench packs its sets and decodes their expected values from the specification's layout with code written together, so a shared misreading would show only at the top level against the model. No top-level case has more than 72 input channels in SPARSE, so the 8,192-channel bounds are reached only in the model, the accumulator bench (where one step stands for up to 2,047 equal lane pairs) and the array bench. The output transform's bound of 2^34.9 rests on the model's search over extreme input tiles, and an assertion in the accumulator checks it in every run.
    * - Waived mutants
-     - M21 (reset value of the post-processing's context claim) survives every test and is waived as equivalent: the invariant that makes it so is proved by k-induction, but the outputs of the design and the mutant are compared only to depth 12 (``make mutant-proofs``). M35 changes a first value that every branch of the following case overwrites; a proof shows that both versions of the function return the same result for every input. The twelve rows drawn over the FP16 lines fell in the accumulator, the input transform and the FP library only.
+     - M21 (reset value of the post-processing's context claim) survives every test and is the one waived row. The invariant that makes it equivalent is proved by k-induction, but the outputs of the design and the mutant are compared only to depth 12 (``make mutant-proofs``). The twelve rows drawn over the FP16 lines fell in the accumulator, the input transform and the FP library only.
+   * - Mutants proved equivalent
+     - M35, M58 and M60 survive every test and are proved equivalent for every input by ``make mutant-proofs`` (listed in ``dv/mutants/equivalent.tsv``), so they are not waived. M35 changes a first value that every branch of the following case overwrites, and a combinational proof compares both versions of the function. M58 changes a minimum whose two arms are equal at the changed comparison. M60 changes the reset value of ``last_group_r``. For each, a miter of the design's tiler and the mutant's proves by k-induction that every output and every register agree in every cycle from the same all-zero power-up state, for every input sequence. The M60 proof leaves ``last_group_r`` itself out, because it differs in the cycle after each reset or clear. eqy did not finish on the tiler within 500 s, so neither row has an eqy proof. Each row still runs one case in ``make mutants``, which must not kill it.
    * - Mutant killed by an assertion
      - M18 (reset value of an accumulator pipeline flag) writes stale data into a row that every accumulation overwrites before reading it. Only the accumulator's row-hazard assertion sees it.
    * - Two-state reads out of range

@@ -1,6 +1,6 @@
 # Formal checks of the mutant rows that no simulation can see
 
-MUTANT_PROOFS := M21 M35
+MUTANT_PROOFS := M21 M35 M58 M60
 
 .PHONY: mutant-proofs
 

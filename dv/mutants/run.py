@@ -80,13 +80,17 @@ def run_all(opts, budget):
     waived = {r["id"]: r["reason"] for r in csv.DictReader(open(waived_path), delimiter="\t")}
     if len(waived) > 2:
         sys.exit("at most two mutants may be waived")
+    equivalent_path = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
+    equivalent = {r["id"]: r for r in csv.DictReader(open(equivalent_path), delimiter="\t")}
+    if set(waived) & set(equivalent):
+        sys.exit(f"mutants: {', '.join(sorted(set(waived) & set(equivalent)))} both waived and proved equivalent")
 
-    # A waived row's outcome is known, so it runs against one case that reaches its line
+    # The outcome of a waived or proved row is known, so it runs against one case that reaches its line
     waived_case = {}
     for item in opts.waived_case:
         row_id, _, case = item.partition("=")
-        if row_id not in waived or not case:
-            sys.exit(f"mutants: --waived-case {item} names no waived row and case")
+        if (row_id not in waived and row_id not in equivalent) or not case:
+            sys.exit(f"mutants: --waived-case {item} names no waived or proved row and case")
         waived_case[row_id] = case
     first_case = dict(item.partition("=")[::2] for item in opts.first_case)
 
@@ -197,10 +201,15 @@ def run_all(opts, budget):
         seconds = time.monotonic() - start
         if state == "SURVIVED" and row["id"] in waived:
             state = "WAIVED"
+        if state == "SURVIVED" and row["id"] in equivalent:
+            state = "EQUIVALENT"
         seconds_note = f"{seconds:.0f} s, {'?' if used is None else used} s of processor time"
         if only:
-            seconds_note += (f", against {only} alone, which reaches the line; "
-                             f"{waived[row['id']].split(':', 1)[0]} (waived.tsv)")
+            seconds_note += f", against {only} alone, which reaches the line"
+        if row["id"] in waived:
+            seconds_note += f"; {waived[row['id']].split(':', 1)[0]} (waived.tsv)"
+        if row["id"] in equivalent:
+            seconds_note += f"; proved equivalent by {equivalent[row['id']]['proof']} (equivalent.tsv)"
         seconds_note += first_note
         # Keep the copy of a mutant that was not killed for its diagnosis
         if state == "KILLED":
@@ -243,9 +252,15 @@ def run_all(opts, budget):
     killed = sum(s == "KILLED" for s in states.values())
     survived = sum(s == "SURVIVED" for s in states.values())
     excused = sum(s == "WAIVED" for s in states.values())
+    proved = sum(s == "EQUIVALENT" for s in states.values())
     broken = sum(s in ("BROKEN", "GONE", "NO-BASE") for s in states.values())
-    print(f"mutants: {killed} killed, {survived} survived, {excused} waived, {broken} not built, gone or without a clean base")
-    return 1 if survived or broken else 0
+    # A kill of a row proved equivalent means that its proof is wrong
+    refuted = sorted(i for i, s in states.items() if i in equivalent and s != "EQUIVALENT")
+    print(f"mutants: {killed} killed, {survived} survived, {excused} waived, {proved} proved equivalent, "
+          f"{broken} not built, gone or without a clean base")
+    if refuted:
+        print(f"mutants: {', '.join(refuted)} listed in equivalent.tsv but not surviving as equivalent")
+    return 1 if survived or broken or refuted else 0
 
 
 if __name__ == "__main__":

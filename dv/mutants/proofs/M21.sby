@@ -14,9 +14,9 @@ equiv: depth 12
 smtbmc bitwuzla
 
 [script]
-claim: read_slang pnp_pkg.sv pnp_fp_pkg.sv pnp_vpu_pkg.sv pnp_fp_norm.sv pnp_fp_add.sv pnp_fp_mul.sv pnp_vpu_lane.sv pnp_vpu_pack.sv pnp_vpu_fp_lane.sv pnp_vpu_pool.sv pnp_vpu_ctx.sv pnp_vpu_bq.sv pnp_vpu_oq.sv pnp_vpu.sv pnp_vpu_claim.sv --top pnp_vpu_claim
+claim: read_slang pnp_pkg.sv pnp_fp_pkg.sv pnp_vpu_pkg.sv pnp_csel_add.sv pnp_fp_norm.sv pnp_fp_add.sv pnp_fp_mul.sv pnp_vpu_lane.sv pnp_vpu_pack.sv pnp_vpu_fp_lane.sv pnp_vpu_pool.sv pnp_vpu_ctx.sv pnp_vpu_bq.sv pnp_vpu_oq.sv pnp_vpu.sv pnp_vpu_claim.sv --top pnp_vpu_claim
 claim: prep -top pnp_vpu_claim
-equiv: read_slang pnp_pkg.sv pnp_fp_pkg.sv pnp_vpu_pkg.sv pnp_fp_norm.sv pnp_fp_add.sv pnp_fp_mul.sv pnp_vpu_lane.sv pnp_vpu_pack.sv pnp_vpu_fp_lane.sv pnp_vpu_pool.sv pnp_vpu_ctx.sv pnp_vpu_bq.sv pnp_vpu_oq.sv pnp_vpu.sv pnp_vpu_mutant.sv pnp_vpu_equiv.sv --top pnp_vpu_equiv
+equiv: read_slang pnp_pkg.sv pnp_fp_pkg.sv pnp_vpu_pkg.sv pnp_csel_add.sv pnp_fp_norm.sv pnp_fp_add.sv pnp_fp_mul.sv pnp_vpu_lane.sv pnp_vpu_pack.sv pnp_vpu_fp_lane.sv pnp_vpu_pool.sv pnp_vpu_ctx.sv pnp_vpu_bq.sv pnp_vpu_oq.sv pnp_vpu.sv pnp_vpu_mutant.sv pnp_vpu_equiv.sv --top pnp_vpu_equiv
 equiv: prep -top pnp_vpu_equiv
 memory_map
 opt_clean
@@ -29,6 +29,7 @@ equiv: setundef -undriven -zero -init
 {root}/rtl/pnp_pkg.sv
 {root}/rtl/pnp_fp_pkg.sv
 {root}/rtl/pnp_vpu_pkg.sv
+{root}/rtl/pnp_csel_add.sv
 {root}/rtl/pnp_fp_norm.sv
 {root}/rtl/pnp_fp_add.sv
 {root}/rtl/pnp_fp_mul.sv
