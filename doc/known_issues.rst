@@ -105,7 +105,7 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Layout (``make pnr``, ``make equiv``)
      - every unit routes with no router DRC violation and no negative slack at either corner, and its routed netlist is proved equal to its RTL (see the layout table below). The post-processing and the input transform have changed since their rows (two-stage products, one shared carry-select adder), and their layout and equivalence have not been run again.
    * - Netlist simulation
-     - ``make gls`` passes on the netlist of the run of ``make synth`` above with the post-processing products over two stages. From X, with reset held for one edge, 3 of the 9 control outputs are unknown before the first clock edge and every control output is known in the 1,000 cycles after it (``gls_reset``), and ``direct3x3_s1_pad1`` matches its 1,008 expected bytes on the netlist. Only that one top-level case runs, and cell timing is not simulated. Synthesis turns 1,482 register bits into constants because their value can never change, and for a bit without a reset it takes that constant as the power-up value, so those bits never start from X in the netlist run.
+     - ``make gls`` passes on the netlist of the final run of ``make synth`` above, as it did on the run with the post-processing products over two stages. From X, with reset held for one edge, 3 of the 9 control outputs are unknown before the first clock edge and every control output is known in the 1,000 cycles after it (``gls_reset``), and ``direct3x3_s1_pad1`` matches its 1,008 expected bytes on the netlist. Only that one top-level case runs, and cell timing is not simulated. Synthesis turns 1,482 register bits into constants because their value can never change, and for a bit without a reset it takes that constant as the power-up value, so those bits never start from X in the netlist run.
    * - Macro timing
      - the macros' Liberty files have one corner, so the same macro timing serves both corners.
 
