@@ -103,7 +103,7 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Unit synthesis
      - in the synthesis that ``make pnr`` runs for layout, each unit that stride-2 F(2x2) changed met the clock in its own timing: seq +150.2 ps, itx +156.9 ps, ktx +165.9 ps, acc +129.8 ps and vpu +164 ps. The synthesis tool spends spare time on area, so the same RTL gave between +1.8 and +45 ps for the post-processing in different runs of ``make synth``.
    * - Layout (``make pnr``, ``make equiv``)
-     - every unit routes with no router DRC violation and no negative slack at either corner, and its routed netlist is proved equal to its RTL (see the layout table below). The post-processing and the input transform have changed since their rows (two-stage products, one shared carry-select adder), and their layout and equivalence have not been run again.
+     - every unit routes with no router DRC violation and no negative slack at either corner, and its routed netlist is proved equal to its RTL (see the layout table below). On the current RTL, with SPARSE, the post-processing and the input transform were laid out and proved again. The sequencer, kernel transform, MAC array and accumulator have changed for SPARSE since their rows, and their layout and equivalence have not been run on the current RTL.
    * - Netlist simulation
      - ``make gls`` passes on the netlist of the final run of ``make synth`` above, as it did on the run with the post-processing products over two stages. From X, with reset held for one edge, 3 of the 9 control outputs are unknown before the first clock edge and every control output is known in the 1,000 cycles after it (``gls_reset``), and ``direct3x3_s1_pad1`` matches its 1,008 expected bytes on the netlist. Only that one top-level case runs, and cell timing is not simulated. Synthesis turns 1,482 register bits into constants because their value can never change, and for a bit without a reset it takes that constant as the power-up value, so those bits never start from X in the netlist run.
    * - Macro timing
@@ -111,10 +111,13 @@ estimates at the slow corner against the 2,500 ps clock.
 
 
 The layout table gives the last ``make pnr`` and ``make equiv`` run of each
-unit. The sequencer, input transform, kernel transform, accumulator and
-post-processing rows are on the RTL with stride-2 F(2x2), whose changes they
-carry. The other units' rows are on the release 1.0 RTL; stride-2 F(2x2)
-changed no logic of theirs. Cells are the
+unit. The input transform and post-processing rows are on the current RTL,
+with SPARSE. The sequencer, kernel transform and accumulator rows are on the
+RTL with stride-2 F(2x2), and the MAC array's row is on the release 1.0 RTL.
+SPARSE has changed those four units since, and their layout and proof have
+not been run on the current RTL. The command processor, DMA and scratchpad
+rows are on the release 1.0 RTL, and neither stride-2 F(2x2) nor SPARSE
+changed their logic. Cells are the
 standard cells of the routed unit. Slacks are in ps, from the routed unit
 timed again at each corner. DRC is the router's count. Layout time and peak
 memory cover the layout steps, which ``make pnr`` prints. Synthesis and the
@@ -190,17 +193,17 @@ checks come on top.
      - 1.0 GB
    * - itx
      - whole (note 6)
-     - 301,832
+     - 337,488
      - 0
-     - 54.9%
-     - 349.4
-     - 38.5
-     - 1,093.5
-     - 5.9
+     - 58.8%
+     - 389.7
+     - 27.6
+     - 1,055.1
+     - 5.8
      - 0
      - proved
-     - 8.4 min
-     - 3.6 GB
+     - 21.4 min
+     - 3.9 GB
    * - ktx
      - whole
      - 394,195
@@ -242,17 +245,17 @@ checks come on top.
      - 7.1 GB
    * - vpu
      - whole (note 5)
-     - 543,016
+     - 581,082
      - 0
-     - 48.8%
-     - 322.5
-     - 8.9
-     - 1,071.9
-     - 5.2
+     - 49.1%
+     - 217.3
+     - 3.4
+     - 945.9
+     - 2.2
      - 0
      - proved
-     - 22.7 min
-     - 6.6 GB
+     - 27.0 min
+     - 6.9 GB
 
 Notes on the rows:
 
@@ -301,14 +304,15 @@ Notes on the rows:
 5. The post-processing is laid out whole. Its RTL has no parameter that sets
    its lane or pixel count (``LANES`` and ``DRAIN_PX`` are constants of the
    shared package), so it has no reduced size from the same RTL. Its proof
-   took 6.2 minutes with a peak of 11.0 GB, inside the budget of 10,800 s.
-   The row is of the RTL with the INT8 lanes' carry-select adds and the FP32
-   multipliers' carry-select quarter join.
+   took about 4 minutes on the current RTL, which has the two-stage INT8
+   products, the shared carry-select adder and the sparse correction term,
+   and 6.2 minutes with a peak of 11.0 GB on the RTL before.
    Earlier layouts of older RTL took up to 48.6 minutes and 6.5 GB on a
    loaded machine, and one was ended by the out-of-memory killer in clock
    tree synthesis while other jobs held most of the memory.
 
-6. The input transform's proof took 1.4 minutes with a peak of 6.6 GB, and
+6. The input transform's proof took about 4 minutes on the current RTL,
+   1.4 minutes with a peak of 6.6 GB on the RTL with stride-2 F(2x2), and
    3.8 minutes on the release 1.0 RTL. On the RTL before its FP16 column and
    row sums went to carry select, the proof from any power-up state ran out
    of its budget of 7,200 s (exit 2, 11.0 GB at its peak) while the machine

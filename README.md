@@ -126,14 +126,13 @@ on the netlists. It leaves reset from X with every control output known and
 runs one top-level case.
 
 `make pnr` lays out each unit and `make equiv` proves each routed netlist
-equal to its RTL. On the release 1.0 RTL, and for the five units that
-stride-2 F(2x2) changed (sequencer, input transform, kernel transform,
-accumulator, post-processing) again on the RTL with it, `make pnr` passes for every unit: each
-routes with no router DRC violation and no negative setup or hold slack at
-the WC and BC corners at 400 MHz. `make equiv` proves the routed netlist equal
-to its RTL for every unit: the command processor, the DMA, the scratchpad,
-the sequencer, the input transform, the kernel transform, the MAC array, the
-accumulator and the post-processing.
+equal to its RTL. On the release 1.0 RTL every unit routes with no router
+DRC violation and no negative setup or hold slack at the WC and BC corners
+at 400 MHz, and every routed netlist is proved equal to its RTL. The same
+holds for the units that stride-2 F(2x2) changed, on the RTL with it, and
+for the input transform and the post-processing on the current RTL. SPARSE
+has also changed the sequencer, the kernel transform, the MAC array and the
+accumulator, whose layout and proof have not been run on the current RTL.
 
 The MAC array is laid out with 2 of its 16 position groups
 (`POSITION_GROUPS` in `syn/pnp_mac.mk`), because the whole array is
