@@ -103,7 +103,7 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Unit synthesis
      - in the synthesis that ``make pnr`` runs for layout, each unit that stride-2 F(2x2) changed met the clock in its own timing: seq +150.2 ps, itx +156.9 ps, ktx +165.9 ps, acc +129.8 ps and vpu +164 ps. The synthesis tool spends spare time on area, so the same RTL gave between +1.8 and +45 ps for the post-processing in different runs of ``make synth``.
    * - Layout (``make pnr``, ``make equiv``)
-     - every unit routes with no router DRC violation and no negative slack at either corner, and its routed netlist is proved equal to its RTL (see the layout table below). On the current RTL, with SPARSE, the post-processing and the input transform were laid out and proved again. The sequencer, kernel transform, MAC array and accumulator have changed for SPARSE since their rows, and their layout and equivalence have not been run on the current RTL.
+     - every unit routes with no router DRC violation and no negative slack at either corner, and its routed netlist is proved equal to its RTL (see the layout table below). On the current RTL, with SPARSE, the sequencer, the input transform and the post-processing were laid out and proved again. The kernel transform, MAC array and accumulator have changed for SPARSE since their rows, and their layout and equivalence have not been run on the current RTL.
    * - Netlist simulation
      - ``make gls`` passes on the netlist of the final run of ``make synth`` above, as it did on the run with the post-processing products over two stages. From X, with reset held for one edge, 3 of the 9 control outputs are unknown before the first clock edge and every control output is known in the 1,000 cycles after it (``gls_reset``), and ``direct3x3_s1_pad1`` matches its 1,008 expected bytes on the netlist. Only that one top-level case runs, and cell timing is not simulated. Synthesis turns 1,482 register bits into constants because their value can never change, and for a bit without a reset it takes that constant as the power-up value, so those bits never start from X in the netlist run.
    * - Macro timing
@@ -111,11 +111,11 @@ estimates at the slow corner against the 2,500 ps clock.
 
 
 The layout table gives the last ``make pnr`` and ``make equiv`` run of each
-unit. The input transform and post-processing rows are on the current RTL,
-with SPARSE. The sequencer, kernel transform and accumulator rows are on the
-RTL with stride-2 F(2x2), and the MAC array's row is on the release 1.0 RTL.
-SPARSE has changed those four units since, and their layout and proof have
-not been run on the current RTL. The command processor, DMA and scratchpad
+unit. The sequencer, input transform and post-processing rows are on the
+current RTL, with SPARSE. The kernel transform and accumulator rows are on
+the RTL with stride-2 F(2x2), and the MAC array's row is on the release 1.0
+RTL. SPARSE has changed those three units since, and their layout and proof
+have not been run on the current RTL. The command processor, DMA and scratchpad
 rows are on the release 1.0 RTL, and neither stride-2 F(2x2) nor SPARSE
 changed their logic. Cells are the
 standard cells of the routed unit. Slacks are in ps, from the routed unit
@@ -180,17 +180,17 @@ checks come on top.
      - 3.6 GB
    * - seq
      - whole
-     - 60,483
+     - 61,444
      - 0
-     - 51.5%
-     - 297.3
-     - 34.0
-     - 836.2
-     - 8.5
+     - 51.3%
+     - 323.8
+     - 32.9
+     - 855.4
+     - 7.9
      - 0
      - proved
-     - 1.9 min
-     - 1.0 GB
+     - 2.5 min
+     - 0.9 GB
    * - itx
      - whole (note 6)
      - 337,488
