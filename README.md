@@ -234,7 +234,19 @@ that only a case late in its list kills starts with that case
 
 ### Results
 
-The run of this branch, with the runner as it was before
+The latest run, on the current RTL with SPARSE, on a clean clone with an
+empty environment, passed every step (1,047 passed, 0 failed) in 2,580 s on
+the 8-processor machine, with layouts running beside it at times (load
+average 13.80 at its end, highest 14.17), and used 17,528 s of processor
+time: `make test` 11,148 s, `make coverage` 3,658 s, `make formal` 1,463 s,
+`make mutants` 1,111 s (63 rows: 59 killed, 1 waived, 3 proved
+equivalent), `make lint` 79 s and `make cases` 65 s. Coverage reached 99.9%
+of lines (3,275 of 3,279), 99.3% of branches (1,663 of 1,674) and 133 of
+133 cover points, running every new case that `dv/cov/cases.list` does not
+name, because the list was not chosen again. On 2 processors that run would
+need at least 8,764 s, past CI's two hours.
+
+The run before it, of the runner as it was before
 `MUTANT_FIRST_CASES` and the one-thread slang, on a clean clone with an empty
 environment, passed every step (930 passed, 0 failed) in 3,944 s with
 13,884 s of processor time. It ran on the 8-processor machine shared with
