@@ -28,7 +28,7 @@ Weaknesses
    * - Sparse correction term
      - the post-processing holds four times the correction term of a sparse job in 35 signed bits, which the specification's bound of 2^23 on the weight sum of position (1, 1) keeps below 2^34. A weight sum beyond that bound, which no legal set gives, would wrap the term instead of saturating step 3. The testbench drives weight sums up to that bound only.
    * - CI time on two processors
-     - a run of ``.ci/run`` on the 8-processor machine, shared with other work, used 13,884 s of processor time before the sparse cases came in (the README, CI, gives each step), which is more than the 7,200 s that two processors give in CI's two hours. The waived and proved mutant rows now run one case each, and M49 and M50 start with the case that kills them, which saves about 950 s. The sparse cases add to ``make test`` and, until the coverage list is chosen again (``make coverage-select``, which runs every case), ``make coverage`` runs every case that the list does not name. Every top-level case compiles the design again in the simulator, about 1.5 s for each of some 490 cases, because the simulator keeps no compile between runs that start from a random two-state value.
+     - the latest run of ``.ci/run``, on the current RTL, used 17,528 s of processor time (the README, CI, gives each step), about 8,800 s on 2 processors, more than the 7,200 s of CI's two hours. A run before the sparse cases came in used 13,884 s. The waived and proved mutant rows now run one case each, and M49 and M50 start with the case that kills them, which saves about 950 s. The sparse cases add to ``make test`` and, until the coverage list is chosen again (``make coverage-select``, which runs every case), ``make coverage`` runs every case that the list does not name. Every top-level case compiles the design again in the simulator, about 1.5 s for each of some 490 cases, because the simulator keeps no compile between runs that start from a random two-state value.
    * - Stride-2 F(2x2) at other IN row pitches
      - the phase rows of an INT8 step fall in distinct banks only at an IN row pitch of 2 modulo 16 words. At 4 modulo 16, the pitch that suits the other modes, the 112x112x64-to-64 INT8 layer with PAD keeps the array busy in 50.00% of cycles from first to last tile (92,416 of 184,831) and takes 197,790 cycles, 1.263 times direct stride 2, against 98.31% and 0.683 times at 2 modulo 16 (``make perf``, ``measure_112x112_stride2_f2_pitch4`` and ``measure_112x112_stride2_f2``). Give a stride-2 F(2x2) layer an IN row pitch of 2 modulo 16 where its regions allow it.
    * - Stride-2 F(2x2) with a 7x7 output
