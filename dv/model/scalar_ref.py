@@ -45,28 +45,38 @@ def layer(desc, pixel, weight, record, residual=None):
                             acc += weight(o, i, ky * k + kx) * value
                 t = sat(acc - desc.zp_in * wsum + bias, 32)
                 v = sat(rshift_round(t * mult, shift), 32)
-                if desc.res:
-                    r = (residual(o, oy, ox) - desc.zp_res) * desc.res_mult
-                    v = sat(v + rshift_round(r, desc.res_shift), 32)
-                if desc.act == 1:
-                    v = max(v, 0)
-                elif desc.act == 2:
-                    v = min(max(v, 0), desc.relu6_max)
-                elif desc.act == 3 and v < 0:
-                    v = sat(rshift_round(v * desc.leaky_mult, desc.leaky_shift), 32)
-                row.append(sat(v + desc.zp_out, 8))
+                row.append(finish(desc, v, residual, o, oy, ox))
             plane.append(row)
-        if desc.pool:
-            pooled = []
-            for py in range(out_h // 2):
-                row = []
-                for px in range(out_w // 2):
-                    window = [plane[2 * py + dy][2 * px + dx] for dy in (0, 1) for dx in (0, 1)]
-                    row.append(max(window) if desc.pool == 1 else (sum(window) + 2) >> 2)
-                pooled.append(row)
-            plane = pooled
-        q.append(plane)
+        q.append(pool(desc, plane, out_h, out_w))
     return q
+
+
+def finish(desc, v, residual, o, oy, ox):
+    """Residual, activation and output zero point of one requantized value."""
+    if desc.res:
+        r = (residual(o, oy, ox) - desc.zp_res) * desc.res_mult
+        v = sat(v + rshift_round(r, desc.res_shift), 32)
+    if desc.act == 1:
+        v = max(v, 0)
+    elif desc.act == 2:
+        v = min(max(v, 0), desc.relu6_max)
+    elif desc.act == 3 and v < 0:
+        v = sat(rshift_round(v * desc.leaky_mult, desc.leaky_shift), 32)
+    return sat(v + desc.zp_out, 8)
+
+
+def pool(desc, plane, out_h, out_w):
+    """The 2x2 pooling of one output plane, or the plane itself without pooling."""
+    if not desc.pool:
+        return plane
+    pooled = []
+    for py in range(out_h // 2):
+        row = []
+        for px in range(out_w // 2):
+            window = [plane[2 * py + dy][2 * px + dx] for dy in (0, 1) for dx in (0, 1)]
+            row.append(max(window) if desc.pool == 1 else (sum(window) + 2) >> 2)
+        pooled.append(row)
+    return pooled
 
 
 def from_memory(desc, read):

@@ -1,7 +1,7 @@
 """Plain-loop SPARSE layer for cross-checks"""
 import struct
 
-from scalar_ref import rshift_round, s8, sat
+from scalar_ref import finish, pool, rshift_round, s8, sat
 
 BT = ((1, 0, -1, 0), (0, 1, 1, 0), (0, -1, 1, 0), (0, 1, 0, -1))
 AT = ((1, 1, 1, 0), (0, 1, -1, -1))
@@ -83,27 +83,9 @@ def layer(desc, pixel, sets, record, residual=None):
             for ox in range(out_w):
                 t = sat(acc[o][oy][ox] - 4 * desc.zp_in * wsum + 4 * bias, 32)
                 v = sat(rshift_round(t * mult, shift + 2), 32)
-                if desc.res:
-                    r = (residual(o, oy, ox) - desc.zp_res) * desc.res_mult
-                    v = sat(v + rshift_round(r, desc.res_shift), 32)
-                if desc.act == 1:
-                    v = max(v, 0)
-                elif desc.act == 2:
-                    v = min(max(v, 0), desc.relu6_max)
-                elif desc.act == 3 and v < 0:
-                    v = sat(rshift_round(v * desc.leaky_mult, desc.leaky_shift), 32)
-                row.append(sat(v + desc.zp_out, 8))
+                row.append(finish(desc, v, residual, o, oy, ox))
             plane.append(row)
-        if desc.pool:
-            pooled = []
-            for py in range(out_h // 2):
-                row = []
-                for px in range(out_w // 2):
-                    window = [plane[2 * py + dy][2 * px + dx] for dy in (0, 1) for dx in (0, 1)]
-                    row.append(max(window) if desc.pool == 1 else (sum(window) + 2) >> 2)
-                pooled.append(row)
-            plane = pooled
-        q.append(plane)
+        q.append(pool(desc, plane, out_h, out_w))
     return q
 
 
