@@ -6,6 +6,15 @@ from scalar_ref import finish, pool, rshift_round, s8, sat
 BT = ((1, 0, -1, 0), (0, 1, 1, 0), (0, -1, 1, 0), (0, 1, 0, -1))
 AT = ((1, 1, 1, 0), (0, 1, -1, -1))
 SET_BYTES = 1664
+ACC_LOW, ACC_HIGH = -(1 << 35), (1 << 35) - 1
+
+
+def fit_36(value, name, channel, tile, place):
+    """The value itself, or OverflowError naming the channel, tile and place where it left the signed 36-bit range."""
+    if not ACC_LOW <= value <= ACC_HIGH:
+        where = f"output channel {channel}, tile {tile}, {place[0]} {place[1]}"
+        raise OverflowError(f"{where}: {name} = {value} leaves the signed 36-bit range")
+    return value
 
 
 def entry(set_bytes, p, o, k):
@@ -42,18 +51,18 @@ def tile_m(desc, pixel, sets, ob, ty, tx):
                 for k in range(8):
                     u, s = entries(p, o, k)
                     m[p][o] += u * v.get((8 * (2 * j + s) + k, p), 0)
+
+    # Check the accumulator width
+    for p in range(16):
+        for o in range(8):
+            fit_36(m[p][o], "M", 8 * ob + o, (ty, tx), ("position", p))
     return m
 
 
-def layer(desc, pixel, sets, record, residual=None):
-    """Output q[o][y][x] for o < OUT_C of a SPARSE layer.
-
-    pixel(c, y, x) gives an input byte, sets(ob, j) a function (p, o, k) -> (u, s) of set (ob, j),
-    record(o) the (bias, mult, shift) tuple and residual(o, y, x) a residual byte.
-    """
+def layer_acc(desc, pixel, sets):
+    """acc[o][y][x] = A^T M A for o < OUT_C, without the division by 4, and the output size (OUT_H, OUT_W)."""
     pad = 1 if desc.pad else 0
     out_w, out_h = desc.in_w + 2 * pad - 2, desc.in_h + 2 * pad - 2
-    pairs = (-(-desc.in_c // 8) + 1) // 2
     acc = [[[0] * out_w for _ in range(out_h)] for _ in range(desc.out_c)]
     for ob in range(-(-desc.out_c // 8)):
         for ty in range(-(-out_h // 2)):
@@ -65,7 +74,19 @@ def layer(desc, pixel, sets, record, residual=None):
                             y, x = 2 * ty + a, 2 * tx + b
                             if y < out_h and x < out_w:
                                 value = sum(AT[a][i] * m[4 * i + j][o] * AT[b][j] for i in range(4) for j in range(4))
-                                acc[8 * ob + o][y][x] = sat(value, 36)
+                                tile, place = (ty, tx), ("pixel", (a, b))
+                                acc[8 * ob + o][y][x] = fit_36(value, "A^T M A", 8 * ob + o, tile, place)
+    return acc, out_h, out_w
+
+
+def layer(desc, pixel, sets, record, residual=None):
+    """Output q[o][y][x] for o < OUT_C of a SPARSE layer.
+
+    pixel(c, y, x) gives an input byte, sets(ob, j) a function (p, o, k) -> (u, s) of set (ob, j),
+    record(o) the (bias, mult, shift) tuple and residual(o, y, x) a residual byte.
+    """
+    pairs = (-(-desc.in_c // 8) + 1) // 2
+    acc, out_h, out_w = layer_acc(desc, pixel, sets)
 
     q = []
     for o in range(desc.out_c):

@@ -7,8 +7,8 @@ from winograd import AT_F2, BT_F2, G2_F2
 
 POSITIONS = 16
 WSUM_POSITION = 5
-ACC36_MIN = -(1 << 35)
-ACC36_MAX = (1 << 35) - 1
+ACC_MIN = -(1 << 35)
+ACC_MAX = (1 << 35) - 1
 VALUE_MIN = -(1 << (spec.SPARSE_VALUE_BITS - 1))
 VALUE_MAX = (1 << (spec.SPARSE_VALUE_BITS - 1)) - 1
 
@@ -104,12 +104,39 @@ def select_products(desc, v, values, selects):
     return m.reshape((desc.ob * spec.LANES,) + m.shape[2:])
 
 
-def output_transform(m, clamp=True):
-    """sat36(A^T M A) of M [channels, tiles y, tiles x, 16], without the division by 4: [channels, 2*ty, 2*tx]."""
+def output_transform(m):
+    """A^T M A of M [channels, tiles y, tiles x, 16], without the division by 4: [channels, 2*ty, 2*tx]."""
     channels, tiles_y, tiles_x, _ = m.shape
     y = np.einsum("pa,oyxab,qb->oypxq", AT_F2, m.reshape(channels, tiles_y, tiles_x, 4, 4), AT_F2)
-    y = y.reshape(channels, 2 * tiles_y, 2 * tiles_x)
-    return np.clip(y, ACC36_MIN, ACC36_MAX) if clamp else y
+    return y.reshape(channels, 2 * tiles_y, 2 * tiles_x)
+
+
+def fit_36(values, name, place):
+    """Raise at the first value outside the signed 36-bit range, named by place(index)."""
+    outside = (values < ACC_MIN) | (values > ACC_MAX)
+    if outside.any():
+        index = tuple(int(i) for i in np.argwhere(outside)[0])
+        raise OverflowError(f"{place(index)}: {name} = {int(values[index])} leaves the signed 36-bit range")
+    return values
+
+
+def accumulate(m):
+    """A^T M A of M [channels, tiles y, tiles x, 16], with M and A^T M A inside the signed 36-bit range.
+
+    The specification bounds both for every legal layer and states no saturation, so a value
+    outside the range raises instead of being clamped.
+    """
+
+    def entry(index):
+        channel, tile_y, tile_x, position = index
+        return f"output channel {channel}, tile ({tile_y}, {tile_x}), position {position}"
+
+    def pixel(index):
+        channel, row, column = index
+        return f"output channel {channel}, tile ({row // 2}, {column // 2}), pixel ({row % 2}, {column % 2})"
+
+    fit_36(m, "M", entry)
+    return fit_36(output_transform(m), "A^T M A", pixel)
 
 
 def weight_sums(desc, values, selects):
@@ -122,16 +149,16 @@ def weight_sums(desc, values, selects):
     return sums.reshape(-1)
 
 
-def layer_acc(desc, x, raw, clamp=True):
+def layer_acc(desc, x, raw):
     """SPARSE steps 1 and 2 and the weight sum of step 3: (acc [OUT_C, OUT_H, OUT_W], wsum [OUT_C])."""
     values, selects = split_sets(desc, raw)
     m = select_products(desc, input_tiles(desc, x), values, selects)
-    acc = output_transform(m, clamp)[: desc.out_c, : desc.out_h, : desc.out_w]
+    acc = accumulate(m)[: desc.out_c, : desc.out_h, : desc.out_w]
     return acc, weight_sums(desc, values, selects)[: desc.out_c]
 
 
 def transform_bounds(desc, x, raw):
-    """Largest |u|, |V|, |u*V|, |M|, |A^T M A| before sat36, and |wsum| of a SPARSE layer."""
+    """Largest |u|, |V|, |u*V|, |M|, |A^T M A| and |wsum| of a SPARSE layer, without the range checks."""
     values, selects = split_sets(desc, raw)
     v = input_tiles(desc, x)
     halves = v.reshape((desc.input_pairs, 2, spec.LANES) + v.shape[1:])
@@ -145,6 +172,6 @@ def transform_bounds(desc, x, raw):
         "v": int(np.abs(v).max()),
         "product": products,
         "m": int(np.abs(m).max()),
-        "y": int(np.abs(output_transform(m, clamp=False)).max()),
+        "y": int(np.abs(output_transform(m)).max()),
         "wsum": int(np.abs(weight_sums(desc, values, selects)).max()),
     }

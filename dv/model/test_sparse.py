@@ -232,7 +232,7 @@ def extreme_tiles(rows, cols):
     return v, tiles
 
 
-def test_output_transform_never_reaches_sat36():
+def test_output_transform_stays_inside_36_bits():
     """The largest |A^T M A| that operands give, found over every extreme input pair, stays below 2^35.
 
     Each entry picks per position the better of its two lanes and the sign of its value, and the best
@@ -267,25 +267,8 @@ def test_output_transform_never_reaches_sat36():
     selects = np.broadcast_to((~take_first).astype(np.int64)[None, None, :, None, None], values.shape).copy()
     raw = sparse.pack_sets(values, selects)
     peaks = sparse.transform_bounds(desc, x, raw)
-    acc, _ = sparse.layer_acc(desc, x, raw, clamp=False)
+    acc, _ = sparse.layer_acc(desc, x, raw)
     assert peaks["y"] == 4096 * best == int(acc[0, a, b])
-    assert np.array_equal(acc, sparse.layer_acc(desc, x, raw)[0])
-
-
-def test_sat36_changes_no_result_of_step_3():
-    """M of 2^32 at every position, which no operands give, clamps at 2^35 - 1 and saturates step 3 alike."""
-    m = np.full((1, 1, 1, 16), 1 << 32, dtype=np.int64)
-    clamped = sparse.output_transform(m)
-    assert clamped[0, 0, 0] == sparse.ACC36_MAX and sparse.output_transform(m, clamp=False)[0, 0, 0] == 9 << 32
-    assert sparse.output_transform(-m)[0, 0, 0] == sparse.ACC36_MIN
-
-    # The correction 4 * (bias - ZP_IN * wsum) lies below 2^34 in magnitude
-    largest = 4 * ((1 << 31) + 128 * (1 << 23))
-    assert largest < 1 << 34
-    for value in (9 << 32, -(9 << 32), (1 << 35) + 5, -(1 << 35) - 5):
-        for correction in (-largest, -(1 << 33), 0, 1 << 33, largest):
-            clamp = min(max(value, sparse.ACC36_MIN), sparse.ACC36_MAX)
-            assert layer.sat32(clamp + correction) == layer.sat32(value + correction)
 
 
 def placed(desc):
