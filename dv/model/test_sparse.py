@@ -232,11 +232,13 @@ def extreme_tiles(rows, cols):
     return v, tiles
 
 
-def test_output_transform_stays_inside_36_bits():
-    """The largest |A^T M A| that operands give, found over every extreme input pair, stays below 2^35.
+def worst_tile(in_c=8192):
+    """The 4x4 layer whose output entry reaches the largest |A^T M A| over every extreme input pair.
 
     Each entry picks per position the better of its two lanes and the sign of its value, and the best
-    pair of tiles is taken at every entry of 8,192 input channels. The model must reach that figure.
+    pair of tiles is taken at every entry of the input channels. Cells outside the entry's receptive
+    field hold -128, so every input is -128 or 127, and ZP_IN is -128. Returns the largest
+    contribution of one entry, the output pixel that reaches it and the layer's operands.
     """
     best = 0
     for a, b in itertools.product(range(2), repeat=2):
@@ -250,25 +252,101 @@ def test_output_transform_stays_inside_36_bits():
         first, second = np.unravel_index(int(np.argmax(totals)), totals.shape)
         if totals[first, second] > best:
             best = int(totals[first, second])
-            worst = (a, b, tiles[first], tiles[second], gain[first] >= gain[second], signed_v[first], signed_v[second])
-    print(f"largest contribution of one entry {best}, of 4,096 entries {4096 * best} against 2^35 = {1 << 35}")
-    assert 4096 * best < 1 << 35
+            cells = np.zeros((4, 4), dtype=bool)
+            cells[np.ix_(rows, cols)] = True
+            worst = (a, b, cells, tiles[first], tiles[second], gain[first] >= gain[second], signed_v[first], signed_v[second])
 
-    # Build that layer: lane k of block 2j holds the first tile, lane k of block 2j + 1 the second
-    a, b, first, second, take_first, v_first, v_second = worst
-    desc = sparse_layer(in_w=4, in_h=4, in_c=8192, out_c=8, pad=0)
+    # Build the layer: lane k of block 2j holds the first tile, lane k of block 2j + 1 the second
+    a, b, cells, first, second, take_first, v_first, v_second = worst
+    desc = sparse_layer(in_w=4, in_h=4, in_c=in_c, out_c=8, pad=0, zp_in=-128)
     x = np.zeros((desc.ib * 8, 4, 4), dtype=np.int64)
     halves = x.reshape(desc.input_pairs, 2, 8, 4, 4)
-    halves[:, 0] = first
-    halves[:, 1] = second
+    halves[:, 0] = np.where(cells, first, -128)
+    halves[:, 1] = np.where(cells, second, -128)
     chosen = np.where(take_first, v_first, v_second)
     entry_values = np.where(chosen < 0, -2048, 2047)
     values = np.broadcast_to(entry_values[None, None, :, None, None], (1, desc.input_pairs, 16, 8, 8)).copy()
     selects = np.broadcast_to((~take_first).astype(np.int64)[None, None, :, None, None], values.shape).copy()
-    raw = sparse.pack_sets(values, selects)
+    return best, (a, b), desc, x, sparse.pack_sets(values, selects)
+
+
+def test_output_transform_stays_inside_36_bits():
+    """The largest |A^T M A| that legal operands give stays below 2^35, and the model reaches it."""
+    best, (a, b), desc, x, raw = worst_tile()
+    print(f"largest contribution of one entry {best}, of 4,096 entries {4096 * best} against 2^35 = {1 << 35}")
+    assert 4096 * best < 1 << 35
+    assert np.all(np.abs(x) <= 128) and set(np.unique(x)) == {-128, 127}
+
     peaks = sparse.transform_bounds(desc, x, raw)
     acc, _ = sparse.layer_acc(desc, x, raw)
+    assert peaks["u"] == 2048 and peaks["v"] <= 512
     assert peaks["y"] == 4096 * best == int(acc[0, a, b])
+
+
+def test_plain_loops_take_the_extreme_legal_tile():
+    """The plain loops give the model's A^T M A and bytes on that tile, without an overflow."""
+    best, (a, b), desc, x, raw = worst_tile()
+    print(f"plain loops on {desc.in_c} input channels, expecting A^T M A = {4096 * best} at pixel ({a}, {b})")
+    sets = scalar_sparse.sets_of(raw, desc.input_pairs)
+
+    def pixel(c, y, column):
+        return int(x[c, y, column])
+
+    acc, _, _ = scalar_sparse.layer_acc(desc, pixel, sets)
+    model_acc, wsum = sparse.layer_acc(desc, x, raw)
+    assert np.array_equal(np.array(acc), model_acc)
+    assert acc[0][a][b] == 4096 * best
+
+    # Step 3 saturates every output of this tile, so the bytes keep only the sign of each sum
+    table = [(0, 1 << 30, 40)] * 8
+    expected = scalar_sparse.layer(desc, pixel, sets, table.__getitem__)
+    model = layer.run_layer(desc, x, raw, records(table))[:8]
+    assert np.array_equal(model, np.array(expected))
+    assert np.array_equal(model < 0, model_acc - 4 * desc.zp_in * wsum[:, None, None] < 0)
+
+
+def test_a_tile_past_36_bits_raises():
+    """Twice the legal input channels of the extreme tile take A^T M A past 2^35, and both references stop."""
+    best, (a, b), desc, x, raw = worst_tile(in_c=2 * spec.MAX_CHANNELS)
+    print(f"{desc.in_c} input channels, A^T M A reaches {2 * 4096 * best} at pixel ({a}, {b})")
+    assert 2 * 4096 * best > (1 << 35) - 1
+    message = rf"tile \(0, 0\), pixel \({a}, {b}\): A\^T M A = {2 * 4096 * best} leaves the signed 36-bit range"
+    with pytest.raises(OverflowError, match=message):
+        sparse.layer_acc(desc, x, raw)
+    sets = scalar_sparse.sets_of(raw, desc.input_pairs)
+    with pytest.raises(OverflowError, match=message):
+        scalar_sparse.layer_acc(desc, lambda c, y, xx: int(x[c, y, xx]), sets)
+
+
+def test_an_accumulator_entry_past_36_bits_raises():
+    """M past 2^35 stops the model and the plain loops at the entry, and A^T M A past it at the pixel."""
+    m = np.zeros((8, 2, 3, 16), dtype=np.int64)
+    m[5, 1, 2, 9] = 1 << 35
+    with pytest.raises(OverflowError, match=r"output channel 5, tile \(1, 2\), position 9: M = 34359738368"):
+        sparse.accumulate(m)
+    m[5, 1, 2, 9] = 0
+    m[5, 1, 2, 5] = -(1 << 35)
+    assert np.all(sparse.accumulate(m)[5, 2:4, 4:6] == -(1 << 35))
+    m = np.full((1, 1, 1, 16), 1 << 32, dtype=np.int64)
+    with pytest.raises(OverflowError, match=r"tile \(0, 0\), pixel \(0, 0\): A\^T M A = 38654705664"):
+        sparse.accumulate(m)
+
+    # Hand-made entry of 2^27, beyond the 12 bits of a set, against extreme inputs at lane 3
+    desc = sparse_layer(in_w=4, in_h=4, in_c=8, out_c=8, pad=0)
+    x = np.zeros((8, 4, 4), dtype=np.int64)
+    x[3] = [[127, -128, 127, -128], [-128, 127, -128, 127], [127, -128, 127, -128], [-128, 127, -128, 127]]
+    v = (BT @ x[3] @ BT.T).reshape(16)
+    position = int(np.argmax(np.abs(v)))
+    value = int(v[position]) << 27
+    print(f"V = {int(v[position])} at position {position}, M = {value}")
+    assert abs(value) > 1 << 35
+
+    def sets(ob, j):
+        return lambda p, o, k: ((1 << 27) if (p, o, k) == (position, 6, 3) else 0, 0)
+
+    message = rf"output channel 6, tile \(0, 0\), position {position}: M = {value} leaves"
+    with pytest.raises(OverflowError, match=message):
+        scalar_sparse.layer_acc(desc, lambda c, y, xx: int(x[c, y, xx]), sets)
 
 
 def placed(desc):
