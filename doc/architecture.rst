@@ -285,7 +285,7 @@ of dense F(2x2).
    * - ``pnp_mac``
      - a select bit per cell in the shadow and the active set, and a 2:1 multiplexer that picks V of block 2j or 2j + 1 in the register stage in front of the multiplier
    * - ``pnp_acc``
-     - A^T M A without the division by 4, clamped to 36 bits signed
+     - A^T M A without the division by 4 and without a clamp, which fits 36 bits signed for every legal layer
    * - ``pnp_vpu``
      - the correction term times four and two more places of shift
    * - ``pnp_cmd``, ``pnp_dma``, ``pnp_spad``
