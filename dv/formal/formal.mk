@@ -21,6 +21,10 @@ FORMAL_SHAPE_chunk := -G SHAPE_MODE=0 -G SHAPE_IN_C=16 -G SHAPE_OUT_C=16 -G SHAP
 	-G SHAPE_KEEP=0
 FORMAL_SHAPE_s2w := -G SHAPE_MODE=1 -G SHAPE_IN_C=16 -G SHAPE_OUT_C=8 -G SHAPE_RES=1 -G SHAPE_STREAM=0 \
 	-G SHAPE_STRIDE2=1
+FORMAL_SHAPE_sparse := -G SHAPE_MODE=1 -G SHAPE_IN_C=24 -G SHAPE_OUT_C=8 -G SHAPE_RES=1 -G SHAPE_STREAM=0 \
+	-G SHAPE_SPARSE=1
+# Steps that the proofs from a prefix must reach within their depth (seq.sby)
+FORMAL_REACH_sparse := --reach pair_step --reach odd_pair_step --depth 20
 FORMAL_UNTIL_start := u_dut.tiler_start
 FORMAL_UNTIL_mid := u_dut.cq_pop
 FORMAL_UNTIL_late := job_done_valid
@@ -47,6 +51,7 @@ formal-rtl:
 $(FORMAL_OUT)/prefix/%.stamp: formal-rtl
 	cd $(FORMAL_OUT)/rtl && $(PYTHON) $(CURDIR)/dv/slots.py --run -- $(PYTHON) $(CURDIR)/dv/formal/prefix_trace.py \
 	  --read "read_slang -D FORMAL --top pnp_seq_formal -G PREFIX=1 $(FORMAL_SHAPE_$*) $(FORMAL_SEQ_SRC)" \
+	  --never inval_valid $(FORMAL_REACH_$*) \
 	  $(foreach p,$(filter $*_%,$(FORMAL_PREFIXES)), \
 	    --cut $(FORMAL_UNTIL_$(patsubst $*_%,%,$(p)))=$(CURDIR)/$(FORMAL_OUT)/prefix/$(p).yw)
 	touch $@

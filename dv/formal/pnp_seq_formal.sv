@@ -24,7 +24,8 @@ module pnp_seq_formal
     parameter bit SHAPE_RES = 1'b1,
     parameter bit SHAPE_STREAM = 1'b0,
     parameter bit SHAPE_KEEP = 1'b0,
-    parameter bit SHAPE_STRIDE2 = 1'b0
+    parameter bit SHAPE_STRIDE2 = 1'b0,
+    parameter bit SHAPE_SPARSE = 1'b0
 ) (
     input logic  i_clk,
     input logic  i_rst_n,
@@ -479,7 +480,8 @@ module pnp_seq_formal
       .RES(SHAPE_RES),
       .STREAM(SHAPE_STREAM),
       .KEEP(SHAPE_KEEP),
-      .STRIDE2(SHAPE_STRIDE2)
+      .STRIDE2(SHAPE_STRIDE2),
+      .SPARSE(SHAPE_SPARSE)
   ) u_shape (
       .o_desc(shape_desc)
   );
@@ -566,6 +568,16 @@ module pnp_seq_formal
     end
   end
 `endif
+
+  // Mark sparse steps of a full pair and of the last odd pair. The prefix run
+  // looks for them in its trace, so they are kept through synthesis.
+  (* keep *)logic pair_step;
+  (* keep *)logic odd_pair_step;
+
+  assign pair_step = step_valid && step_ready && !step.idle && step.sparse &&
+      (step.pair_mask != '0);
+  assign odd_pair_step = step_valid && step_ready && !step.idle && step.sparse &&
+      (step.pair_mask == '0);
 
   // Outputs checked by the unit testbench
   logic unused_outputs;

@@ -14,7 +14,8 @@ module pnp_seq_shape
     parameter bit RES = 1'b1,
     parameter bit STREAM = 1'b0,
     parameter bit KEEP = 1'b0,
-    parameter bit STRIDE2 = 1'b0
+    parameter bit STRIDE2 = 1'b0,
+    parameter bit SPARSE = 1'b0
 ) (
     output desc_t o_desc
 );
@@ -24,6 +25,7 @@ module pnp_seq_shape
     o_desc.mode = MODE;
     o_desc.pad = PAD;
     o_desc.stride2 = STRIDE2;
+    o_desc.sparse = SPARSE;
     o_desc.stream = STREAM;
     o_desc.keep = KEEP;
     o_desc.in_w = DIM_W'(IN_W);

@@ -53,10 +53,13 @@ def write_trace(path, ports, desc_bits, steps):
         json.dump(trace, handle)
 
 
-def first_event(vcd_path, signal):
-    code = None
-    step = -1
+def high_cycles(vcd_path, names):
+    """Cycles in which each named signal is high at some point, in order."""
+    codes = {}
+    cycles = {name: set() for name in names}
+    high = set()
     scope = []
+    step = -1
     with open(vcd_path) as handle:
         for line in handle:
             line = line.strip()
@@ -64,13 +67,34 @@ def first_event(vcd_path, signal):
                 scope.append(line.split()[2])
             elif line.startswith("$upscope"):
                 scope.pop()
-            elif line.startswith("$var") and ".".join(scope[1:] + [line.split()[4]]) == signal:
-                code = line.split()[3]
+            elif line.startswith("$var"):
+                words = line.split()
+                name = ".".join(scope[1:] + [words[4]])
+                if name in cycles:
+                    codes.setdefault(words[3], []).append(name)
             elif line.startswith("#"):
                 step = int(line[1:]) // 10
-            elif code and line in ("1" + code, "b1 " + code):
-                return step
-    return None
+                for name in high:
+                    cycles[name].add(step)
+            else:
+                words = line.split()
+                if len(words) == 2 and words[1] in codes:
+                    value, code = words[0][1:], words[1]
+                elif len(line) > 1 and line[0] in "01xz" and line[1:] in codes:
+                    value, code = line[0], line[1:]
+                else:
+                    continue
+                for name in codes[code]:
+                    if value == "1":
+                        high.add(name)
+                        cycles[name].add(step)
+                    else:
+                        high.discard(name)
+    found = {name for names_of_code in codes.values() for name in names_of_code}
+    missing = [name for name in names if name not in found]
+    if missing:
+        sys.exit(f"prefix_trace: {', '.join(missing)} not in the trace")
+    return {name: sorted(steps) for name, steps in cycles.items()}
 
 
 def main():
@@ -78,7 +102,14 @@ def main():
     parser.add_argument("--read", required=True, help="read_slang command of the harness")
     parser.add_argument("--cut", action="append", required=True,
                         help="SIGNAL=FILE: write the trace up to the first cycle SIGNAL is high")
+    parser.add_argument("--never", action="append", default=[],
+                        help="SIGNAL that must stay low in every simulated cycle")
+    parser.add_argument("--reach", action="append", default=[],
+                        help="SIGNAL that must be high within --depth cycles after the last cut")
+    parser.add_argument("--depth", type=int, default=0, help="depth of the proofs that start at the cuts")
     opts = parser.parse_args()
+    if opts.reach and opts.depth < 1:
+        parser.error("--reach needs --depth")
     cuts = [cut.split("=", 1) for cut in opts.cut]
     base = cuts[0][1].replace(".yw", "")
     netlist = base + "_netlist.json"
@@ -99,12 +130,26 @@ def main():
     write_trace(long_trace, ports, desc_bits, MAX_STEPS)
     print(f"prefix_trace: simulating {MAX_STEPS} cycles", flush=True)
     run(["yosys", "-q", "-p", f"{opts.read}; prep -top {TOP}; chformal -remove; sim -q -zinit -r {long_trace} -vcd {vcd}"])
+    cycles = high_cycles(vcd, [signal for signal, _ in cuts] + opts.never + opts.reach)
+    last_cut = 0
     for signal, path in cuts:
-        cycle = first_event(vcd, signal)
-        if cycle is None:
+        if not cycles[signal]:
             sys.exit(f"prefix_trace: {signal} is not high within {MAX_STEPS} cycles")
+        cycle = cycles[signal][0]
+        last_cut = max(last_cut, cycle)
         write_trace(path, ports, desc_bits, cycle + 1)
         print(f"prefix_trace: {signal} is high in cycle {cycle}, trace of {cycle + 1} cycles in {path}")
+
+    # Check that the layer was accepted and that the proofs reach the named events
+    for signal in opts.never:
+        if cycles[signal]:
+            sys.exit(f"prefix_trace: {signal} is high in cycle {cycles[signal][0]}")
+        print(f"prefix_trace: {signal} stays low for {MAX_STEPS} cycles")
+    for signal in opts.reach:
+        found = [cycle for cycle in cycles[signal] if last_cut < cycle <= last_cut + opts.depth]
+        if not found:
+            sys.exit(f"prefix_trace: {signal} is not high within {opts.depth} cycles of the cut in cycle {last_cut}")
+        print(f"prefix_trace: {signal} is high in cycle {found[0]}, {found[0] - last_cut} cycles after the cut")
     return 0
 
 
