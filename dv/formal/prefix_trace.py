@@ -4,7 +4,9 @@
 The trace drives the sequencer harness from reset with one descriptor,
 offered in the first cycle after reset, and neighbours that answer at once.
 It is cut at the first cycle of a named event. The proofs continue from
-there with free neighbours.
+there with free neighbours. The run fails if a signal named with --never
+rises, or if one named with --reach does not rise within the proofs' depth
+after the last cut.
 """
 import argparse
 import json
