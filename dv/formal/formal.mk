@@ -28,7 +28,7 @@ FORMAL_REACH_sparse := --reach pair_step --reach odd_pair_step --depth 20
 FORMAL_UNTIL_start := u_dut.tiler_start
 FORMAL_UNTIL_mid := u_dut.cq_pop
 FORMAL_UNTIL_late := job_done_valid
-FORMAL_PREFIXES := wino_start wino_mid wino_late stream_start chunk_start s2w_start s2w_mid
+FORMAL_PREFIXES := wino_start wino_mid wino_late stream_start chunk_start s2w_start s2w_mid sparse_mid
 
 FORMAL_TASKS := cmd:ring2 cmd:ring4 cmd:cover4 cmd:progress2 cmd:progress4 \
 	seq_sb:own seq_sb:cover \
@@ -57,6 +57,6 @@ $(FORMAL_OUT)/prefix/%.stamp: formal-rtl
 	touch $@
 
 formal: formal-rtl $(FORMAL_OUT)/prefix/wino.stamp $(FORMAL_OUT)/prefix/stream.stamp \
-	$(FORMAL_OUT)/prefix/chunk.stamp $(FORMAL_OUT)/prefix/s2w.stamp
+	$(FORMAL_OUT)/prefix/chunk.stamp $(FORMAL_OUT)/prefix/s2w.stamp $(FORMAL_OUT)/prefix/sparse.stamp
 	$(PYTHON) dv/formal/run_formal.py --out $(FORMAL_OUT) $(if $(FORMAL_JOBS),--jobs $(FORMAL_JOBS)) \
 	  $(foreach t,$(FORMAL_TASKS),$(FORMAL_OUT)/$(subst :,.sby:,$(t)))

@@ -6,6 +6,7 @@ stream_start safety_task stream_start_trace
 chunk_start safety_task chunk_start_trace
 s2w_start safety_task s2w_start_trace
 s2w_mid safety_task s2w_mid_trace
+sparse_mid safety_task sparse_mid_trace
 wino_late_progress progress_task wino_late_trace
 wino_cover_early cover_task early wino_start_trace
 wino_cover_late cover_task late wino_late_trace
@@ -38,6 +39,7 @@ stream_start_trace: sim -q -zinit -r stream_start.yw -w
 chunk_start_trace: sim -q -zinit -r chunk_start.yw -w
 s2w_start_trace: sim -q -zinit -r s2w_start.yw -w
 s2w_mid_trace: sim -q -zinit -r s2w_mid.yw -w
+sparse_mid_trace: sim -q -zinit -r sparse_mid.yw -w
 
 [files]
 @FORMAL_OUT@/rtl/pnp_pkg.sv
@@ -62,3 +64,4 @@ stream_start_trace: @FORMAL_OUT@/prefix/stream_start.yw
 chunk_start_trace: @FORMAL_OUT@/prefix/chunk_start.yw
 s2w_start_trace: @FORMAL_OUT@/prefix/s2w_start.yw
 s2w_mid_trace: @FORMAL_OUT@/prefix/s2w_mid.yw
+sparse_mid_trace: @FORMAL_OUT@/prefix/sparse_mid.yw
