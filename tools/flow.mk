@@ -19,6 +19,28 @@ SIM_THREADS = 2
 SIM_CMD_ONE = poppy sim --threads 1 --build-threads 0 -f {filelist} --top {top} --seed {seed} \
 	--two-state=random:{seed} --two-state-module {dut} {args}
 
+# Compiled form of the simulator: one build of a testbench, then each case runs
+# the build on one thread, from a random two-state value of every variable.
+# It compiles nothing while it runs, so it keeps one steady rate. SIM_CMD
+# compiles hot code on its second thread as it runs, which costs several
+# seconds of processor time a case and then runs faster. Top-level cases, each
+# form run one after the other on two processors while other work loaded the
+# rest of the machine, in processor seconds (compiled form against SIM_CMD):
+#   fp16_matmul (cycle budget 58,120)               0.9 against 6.5
+#   pool_direct_w560_max (58,681)                   3.8 against 16.2
+#   stride2_err_output_slverr_f2 (110,826)          2.6 against 15.7
+#   stream_keep_balanced_f2 (106,200)              10.9 against 22.7
+#   deep_3x3_8192_f2 (189,429)                     57.5 against 55.8
+#   measure_1x1_c16 (235,653)                      86.3 against 50.4
+#   random_stream_1 (403,529)                     105.2 against 58.3
+# A top-level case whose cycle budget is under SIM_COMPILED_BUDGET therefore
+# runs the compiled form in one slot, and the rest run SIM_CMD. The build
+# holds SIM_THREADS slots.
+SIM_BUILD_CMD = poppy verilate --binary --timing --assert --x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style --top-module {top} -f {filelist} -Mdir {dir} -j 1
+SIM_RUN_CMD = {dir}/V{top} +verilator+rand+reset+2 +verilator+seed+{seed} {args}
+SIM_COMPILED_BUDGET = 150000
+
 # Synthesis lint of the whole design: latches, loops, undriven and multiply driven nets
 ELAB_CMD = gatesyn lint --top pnp_top --rules chip --no-latches -f
 
