@@ -31,7 +31,8 @@ lint:
 MODEL_CHECK := $(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
 # Simulator commands and the slots that one run holds
-SIM_ENV = SIM_CMD='$(SIM_CMD)' SIM_CMD_ONE='$(SIM_CMD_ONE)' SIM_THREADS='$(SIM_THREADS)'
+SIM_ENV = SIM_CMD='$(SIM_CMD)' SIM_CMD_ONE='$(SIM_CMD_ONE)' SIM_THREADS='$(SIM_THREADS)' \
+	SIM_BUILD_CMD='$(SIM_BUILD_CMD)' SIM_RUN_CMD='$(SIM_RUN_CMD)' SIM_COMPILED_BUDGET='$(SIM_COMPILED_BUDGET)'
 
 test: cases
 	$(SIM_ENV) $(PYTHON) dv/run_tests.py --out $(BUILD)/test \

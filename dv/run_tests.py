@@ -137,6 +137,66 @@ def kill_session(proc):
         os.killpg(proc.pid, signal.SIGKILL)
 
 
+# A build of the compiled form that runs this long has stalled, and fails
+BUILD_LIMIT = 1800.0
+
+
+class Compiled:
+    """Compiled form of the simulator: one build of a testbench, run by every case of it.
+
+    SIM_BUILD_CMD builds a testbench into a folder and SIM_RUN_CMD runs one case
+    of that build. A case whose cycle budget is below SIM_COMPILED_BUDGET runs
+    this form in one slot; a longer case, and a unit bench, which has no budget,
+    runs SIM_CMD, whose run-time compilation pays off only over many cycles."""
+
+    def __init__(self, outdir, width):
+        self.build_template = os.environ.get("SIM_BUILD_CMD", "")
+        self.run_template = os.environ.get("SIM_RUN_CMD", "")
+        self.budget_cycles = int(os.environ.get("SIM_COMPILED_BUDGET") or 0)
+        self.folder = os.path.join(outdir, "compiled")
+        self.width = width
+        self.lock = threading.Lock()
+        self.builds = {}
+
+    def takes(self, case):
+        """Whether the case runs the compiled form."""
+        if not (self.build_template and self.run_template and self.budget_cycles):
+            return False
+        cycles = cycle_budget(case)
+        return cycles is not None and cycles < self.budget_cycles
+
+    def build(self, flist, top, budget=None):
+        """Build folder of the testbench, or None, and the build's log; built once for all cases."""
+        with self.lock:
+            entry = self.builds.setdefault((flist, top), {"lock": threading.Lock(), "done": None})
+        with entry["lock"]:
+            if entry["done"] is None:
+                entry["done"] = self._build(flist, top, budget)
+        return entry["done"]
+
+    def _build(self, flist, top, budget):
+        name = top + "__" + flist.replace("/", "_").replace(".f", "")
+        folder = os.path.join(self.folder, name)
+        log = folder + ".log"
+        shutil.rmtree(folder, ignore_errors=True)
+        os.makedirs(folder)
+        cmd = self.build_template.format(filelist=flist, top=top, dir=folder)
+        print(f"test: building the compiled form of {top} from {flist}", flush=True)
+        with budget.take(self.width) if budget else contextlib.nullcontext():
+            start = time.time()
+            code, text, cpu = run_limited(shlex.split(cmd), ROOT, BUILD_LIMIT)
+        if code is None:
+            text += f"\nwall-clock limit of {BUILD_LIMIT:.0f} s hit\n"
+        with open(log, "w") as handle:
+            handle.write(cmd + "\n" + text)
+        binary = shlex.split(self.run_template.format(dir=folder, top=top, seed=1, args=""))[0]
+        ok = code == 0 and os.path.exists(binary)
+        print(f"test: compiled form of {top} {'built' if ok else 'failed to build'} in "
+              f"{time.time() - start:.0f} s, {cpu:.0f} s of processor time, log: {os.path.relpath(log, ROOT)}",
+              flush=True)
+        return (folder if ok else None), log
+
+
 def run_limited(cmd, cwd, timeout, sessions=None):
     """Run cmd in a session of its own, stopped after timeout seconds.
 
@@ -176,18 +236,29 @@ def run_limited(cmd, cwd, timeout, sessions=None):
     return (None if state["hit"] else proc.returncode), text, usage.ru_utime + usage.ru_stime
 
 
-def run_case(case, template, outdir, timeout, budget=None, stop=None, sessions=None, width=1):
+def run_case(case, template, outdir, timeout, budget=None, stop=None, sessions=None, width=1, compiled=None):
     """Run one case in width slots of the budget; timeout is its wall-clock limit in seconds.
 
-    Returns (name, ok, seconds, log, processor seconds), or None when stop was
-    set before a slot came free or sessions stopped the run."""
+    A case that compiled takes runs its build in one slot. Returns (name, ok,
+    seconds, log, processor seconds), or None when stop was set before a slot
+    came free or sessions stopped the run."""
     name, flist, top, dut, seed, args = case
     # Give each case a folder of its own for the files its testbench writes, so
     # that two runs of one case on the machine never share a file
     files = os.path.join(ROOT, outdir, name + ".files")
     args = f"{args} +vector_dir={files}".strip()
-    cmd = template.format(filelist=flist, top=top, seed=seed, dut=dut, args=args)
     log = os.path.join(outdir, name + ".log")
+    if compiled is not None and compiled.takes(case):
+        folder, build_log = compiled.build(flist, top, budget)
+        if folder is None:
+            with open(log, "w") as handle:
+                handle.write(f"the compiled form of {top} failed to build, log: {build_log}\n"
+                             + open(build_log).read())
+            return name, False, 0.0, log, 0.0
+        cmd = compiled.run_template.format(dir=folder, top=top, seed=seed, args=args)
+        width = 1
+    else:
+        cmd = template.format(filelist=flist, top=top, seed=seed, dut=dut, args=args)
     with budget.take(width) if budget else contextlib.nullcontext():
         if stop is not None and stop.is_set():
             return None
@@ -264,7 +335,12 @@ def main():
     os.makedirs(outdir, exist_ok=True)
     budget = slots.Slots(opts.jobs or os.cpu_count() or 2)
     template, width, how = simulator(budget.count)
-    jobs = min(opts.jobs, budget.count) if opts.jobs else max(1, budget.count // width)
+    compiled = Compiled(outdir, width)
+    short = sum(compiled.takes(c) for c in cases)
+    if short:
+        how += (f"; {short} cases with a cycle budget under {compiled.budget_cycles} run one compiled "
+                "build of their testbench in one slot")
+    jobs = min(opts.jobs, budget.count) if opts.jobs else max(1, budget.count // (1 if short else width))
     print(f"test: {len(cases)} cases, {min(jobs, len(cases))} at a time on {budget.describe()}, {how}",
           flush=True)
 
@@ -293,7 +369,7 @@ def main():
     sessions = Sessions() if opts.stop_on_fail else None
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
         futures = [pool.submit(run_case, c, template, outdir, opts.timeout or wall_limit(c), budget, stop,
-                               sessions, width)
+                               sessions, width, compiled)
                    for c in cases]
         for future in concurrent.futures.as_completed(futures):
             if future.cancelled() or future.result() is None:

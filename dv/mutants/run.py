@@ -227,8 +227,11 @@ def run_all(opts, budget):
             for line in text.splitlines():
                 if line.startswith("FAIL") and "log: " in line:
                     log = open(os.path.join(work, line.split("log: ", 1)[1])).read()
-                    compiled = not re.search(r"^\S+:\d+: error:", log, re.M) and "wall-clock limit" not in log
-                    ran_and_failed = "TEST FAILED" in log or re.search(r"^(ERROR|FATAL): ", log, re.M)
+                    compiled = (not re.search(r"^\S+:\d+: error:", log, re.M) and "wall-clock limit" not in log
+                                and "failed to build" not in log.split("\n", 1)[0])
+                    # The compiled form stops at its first error, which it marks %Error
+                    ran_and_failed = ("TEST FAILED" in log or re.search(r"^(ERROR|FATAL): ", log, re.M)
+                                      or re.search(r"^(\[\d+\] )?%Error: ", log, re.M))
                     if compiled and ran_and_failed:
                         case = line.split()[1]
                         if passes_on_base(row["test"], case):
