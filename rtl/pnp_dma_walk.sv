@@ -59,6 +59,11 @@ module pnp_dma_walk
   logic start_walk;
   logic [DIM_W:0] y_magnitude;
   logic signed [DIM_W+1:0] y_start;
+  logic mul_partial;
+  logic mul_sign;
+  addr_t mul_add_a;
+  addr_t mul_add_b;
+  addr_t mul_sum;
 
   assign out_free = !out_valid_r || i_row_ready;
   assign walk_linear = (walk_task_r.kind == TASK_LOAD_WGT) || (walk_task_r.kind == TASK_LOAD_PAR);
@@ -76,6 +81,35 @@ module pnp_dma_walk
   assign y_start = ((i_task.kind == TASK_LOAD_WGT) || (i_task.kind == TASK_LOAD_PAR)) ?
       '0 : (DIM_W + 2)'(i_task.y0);
   assign y_magnitude = y_start[DIM_W+1] ? (DIM_W + 1)'(-y_start) : (DIM_W + 1)'(y_start);
+
+  // Pick the operands of each step
+  assign mul_partial = mul_step_r < ($bits(mul_step_r))'(MUL_STEPS);
+  assign mul_sign = mul_step_r == ($bits(mul_step_r))'(MUL_STEPS);
+
+  always_comb begin
+    if (mul_partial) begin
+      mul_add_a = mul_acc_r;
+      mul_add_b = mul_factor_r[0] ? mul_cand_r : '0;
+    end else if (mul_sign) begin
+      mul_add_a = mul_negative_r ? ~mul_acc_r : mul_acc_r;
+      mul_add_b = AXI_AW'(mul_negative_r);
+    end else begin
+      mul_add_a = mul_acc_r;
+      mul_add_b = mul_task_r.ext_addr;
+    end
+  end
+
+  // Share one adder between the partial products, the sign and the base.
+  // Three adders behind a select missed the clock on this register.
+  pnp_csel_add #(
+      .WIDTH(AXI_AW),
+      .LOW_W(AXI_AW / 2)
+  ) u_mul_add (
+      .i_clk(i_clk),
+      .i_a  (mul_add_a),
+      .i_b  (mul_add_b),
+      .o_sum(mul_sum)
+  );
 
   // Multiply by the row pitch
   always_ff @(posedge i_clk) begin
@@ -115,21 +149,10 @@ module pnp_dma_walk
       mul_cand_r <= AXI_AW'(i_task.ext_row_pitch);
       mul_acc_r <= '0;
     end else if (mul_state_r == MUL_RUN) begin
-      if (mul_step_r < ($bits(mul_step_r))'(MUL_STEPS)) begin
-        // Add one partial product
-        if (mul_factor_r[0]) begin
-          mul_acc_r <= mul_acc_r + mul_cand_r;
-        end
+      mul_acc_r <= mul_sum;
+      if (mul_partial) begin
         mul_factor_r <= mul_factor_r >> 1;
         mul_cand_r   <= mul_cand_r << 1;
-      end else if (mul_step_r == ($bits(mul_step_r))'(MUL_STEPS)) begin
-        // Restore the sign
-        if (mul_negative_r) begin
-          mul_acc_r <= ~mul_acc_r + 1'b1;
-        end
-      end else begin
-        // Add the tensor base
-        mul_acc_r <= mul_acc_r + mul_task_r.ext_addr;
       end
     end
   end
@@ -210,5 +233,26 @@ module pnp_dma_walk
                    i_task_valid && o_task_ready && !(i_task.kind inside {TASK_LOAD_WGT, TASK_LOAD_PAR})
                    |-> i_task.planes != '0 && i_task.rows != '0 && i_task.cols != '0)
   else $error("pnp_dma_walk: empty box");
+
+`ifndef SYNTHESIS
+  // Check the shared adder against each step's own sum
+  function automatic addr_t mul_expected(input int unsigned step, input logic factor_bit,
+                                         input logic negative, input addr_t acc, input addr_t cand,
+                                         input addr_t base);
+    if (step < MUL_STEPS) begin
+      return factor_bit ? acc + cand : acc;
+    end else if (step == MUL_STEPS) begin
+      return negative ? ~acc + 1'b1 : acc;
+    end
+    return acc + base;
+  endfunction
+
+  a_mul_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_state_r == MUL_RUN |->
+                   mul_sum == mul_expected(
+      32'(mul_step_r), mul_factor_r[0], mul_negative_r, mul_acc_r, mul_cand_r, mul_task_r.ext_addr
+  ))
+  else $error("pnp_dma_walk: shared adder differs from the step sum");
+`endif
 
 endmodule

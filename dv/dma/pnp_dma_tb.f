@@ -2,6 +2,7 @@ rtl/pnp_pkg.sv
 rtl/pnp_dma_pkg.sv
 rtl/pnp_ram_2p.sv
 rtl/pnp_fifo.sv
+rtl/pnp_csel_add.sv
 rtl/pnp_dma_walk.sv
 rtl/pnp_dma_ldrow.sv
 rtl/pnp_dma_rd.sv
