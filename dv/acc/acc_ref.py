@@ -12,7 +12,11 @@ import argparse
 import os
 import sys
 
-import numpy as np
+# Keep NumPy's BLAS on one thread. By default it starts a thread for every
+# processor in each run, beside the slots that the calling testbench holds.
+os.environ["OPENBLAS_NUM_THREADS"] = "1"
+
+import numpy as np  # noqa: E402
 
 # Layer modes, as in the descriptor
 MODE_DIRECT, MODE_WINO2, MODE_WINO4, MODE_DW, MODE_CONV1, MODE_MATMUL = range(6)

@@ -2,9 +2,14 @@
 """Write FP32 operand pairs with numpy's sums and products, and normalize cases
 with their exact rounding, for the floating-point library testbench."""
 import argparse
+import os
 import sys
 
-import numpy as np
+# Keep NumPy's BLAS on one thread. By default it starts a thread for every
+# processor in each run, beside the slots that the calling testbench holds.
+os.environ["OPENBLAS_NUM_THREADS"] = "1"
+
+import numpy as np  # noqa: E402
 
 # Normalize instances of the testbench: (magnitude width, exponent width)
 NORM_SHAPES = [(56, 10), (28, 10), (16, 8), (64, 12)]

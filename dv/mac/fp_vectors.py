@@ -18,6 +18,10 @@ import random
 import struct
 import sys
 
+# Keep NumPy's BLAS on one thread. By default it starts a thread for every
+# processor in each run, beside the slots that the calling testbench holds.
+os.environ["OPENBLAS_NUM_THREADS"] = "1"
+
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import fp_ref  # noqa: E402
 

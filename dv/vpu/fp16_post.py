@@ -6,9 +6,14 @@ with its residual) and writes the FP16 output pixels, pooled where asked. The
 arithmetic is numpy float32 and float16, one rounding per step of the
 specification's FP16 post-processing.
 """
+import os
 import sys
 
-import numpy as np
+# Keep NumPy's BLAS on one thread. By default it starts a thread for every
+# processor in each run, beside the slots that the calling testbench holds.
+os.environ["OPENBLAS_NUM_THREADS"] = "1"
+
+import numpy as np  # noqa: E402
 
 ACT_NONE, ACT_RELU, ACT_RELU6, ACT_LEAKY = range(4)
 POOL_NONE, POOL_MAX, POOL_AVG = range(3)
