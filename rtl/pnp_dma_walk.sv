@@ -64,6 +64,8 @@ module pnp_dma_walk
   addr_t mul_add_a;
   addr_t mul_add_b;
   addr_t mul_sum;
+  addr_t plane_next;
+  addr_t row_next;
 
   assign out_free = !out_valid_r || i_row_ready;
   assign walk_linear = (walk_task_r.kind == TASK_LOAD_WGT) || (walk_task_r.kind == TASK_LOAD_PAR);
@@ -157,6 +159,27 @@ module pnp_dma_walk
     end
   end
 
+  // Step the plane and row addresses
+  pnp_csel_add #(
+      .WIDTH(AXI_AW),
+      .LOW_W(AXI_AW / 2)
+  ) u_plane_add (
+      .i_clk(i_clk),
+      .i_a  (plane_base_r),
+      .i_b  (AXI_AW'(walk_task_r.ext_plane_pitch)),
+      .o_sum(plane_next)
+  );
+
+  pnp_csel_add #(
+      .WIDTH(AXI_AW),
+      .LOW_W(AXI_AW / 2)
+  ) u_row_add (
+      .i_clk(i_clk),
+      .i_a  (row_base_r),
+      .i_b  (AXI_AW'(walk_task_r.ext_row_pitch)),
+      .o_sum(row_next)
+  );
+
   // Walk rows, planes outermost
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -185,14 +208,14 @@ module pnp_dma_walk
         plane_r <= plane_r + 1'b1;
         row_r <= '0;
         y_r <= (DIM_W + 2)'(walk_task_r.y0);
-        plane_base_r <= plane_base_r + AXI_AW'(walk_task_r.ext_plane_pitch);
-        row_base_r <= plane_base_r + AXI_AW'(walk_task_r.ext_plane_pitch);
+        plane_base_r <= plane_next;
+        row_base_r <= plane_next;
         sp_plane_r <= sp_plane_r + walk_task_r.sp.plane_pitch;
         sp_row_r <= sp_plane_r + walk_task_r.sp.plane_pitch;
       end else begin
         row_r <= row_r + 1'b1;
         y_r <= y_r + 1'b1;
-        row_base_r <= row_base_r + AXI_AW'(walk_task_r.ext_row_pitch);
+        row_base_r <= row_next;
         sp_row_r <= sp_row_r + walk_task_r.sp.row_pitch;
       end
     end
