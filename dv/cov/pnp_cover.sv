@@ -33,7 +33,15 @@ module pnp_cover
     input logic [SPAD_REQS-1:0] i_bank_valid,
     input logic [SPAD_REQS-1:0] i_bank_gnt,
     input logic i_read_slot_free,
-    input slot_state_e [SLOTS-1:0] i_slot_state
+    input slot_state_e [SLOTS-1:0] i_slot_state,
+    input logic i_step_valid,
+    input logic i_step_ready,
+    // Only the sparse fields of a step are sampled
+    /* verilator lint_off UNUSEDSIGNAL */
+    input step_t i_step,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_wset_valid,
+    input wsel_t i_wset_sel
 );
 
   // Scratchpad byte address in IN_ADDR and OUT_ADDR
@@ -304,6 +312,23 @@ module pnp_cover
   c_sparse_stream_odd_ib :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       sparse_start && i_layer_cfg.stream && sparse_ib[0] && sparse_ib != (DIM_W - 2)'(1));
+  // Array steps of pair passes and sets with selects
+  logic sparse_step;
+
+  assign sparse_step = i_step_valid && i_step_ready && i_step.sparse && !i_step.idle;
+
+  c_sparse_pair_step_resident :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      sparse_step && i_step.pair_mask != '0 && !i_tiler_cfg.stream);
+  c_sparse_pair_step_stream :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      sparse_step && i_step.pair_mask != '0 && i_tiler_cfg.stream);
+  c_sparse_odd_pair_step :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) sparse_step && i_step.pair_mask == '0);
+  c_sparse_selects_mixed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wset_valid && i_wset_sel != '0 && ~i_wset_sel != '0);
+
   c_sparse_after_dense_f2 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       unfenced_start && i_layer_desc.sparse && prev_dense_f2_r);
@@ -574,5 +599,10 @@ bind pnp_top pnp_cover u_cover (
     .i_bank_valid    (u_spad.req_valid),
     .i_bank_gnt      (u_spad.gnt),
     .i_read_slot_free(u_dma.u_rd.slot_free),
-    .i_slot_state    (u_seq.slot_state)
+    .i_slot_state    (u_seq.slot_state),
+    .i_step_valid    (seq_step_valid),
+    .i_step_ready    (itx_step_ready),
+    .i_step          (seq_step),
+    .i_wset_valid    (ktx_wset_valid),
+    .i_wset_sel      (ktx_wset_sel)
 );
