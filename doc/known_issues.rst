@@ -40,9 +40,9 @@ Weaknesses
    * - Short passes
      - the sequencer issues a swap step only after the kernel transform reports a full shadow set, and the set refills only after the swap reaches the array, so passes shorter than about 25 steps leave bubbles (a 16-step INT8 pass is followed by 9 idle cycles). F(2x2) and direct batches of 56 to 64 tiles are unaffected; 16-tile FP16 F(4x4) passes take 64 array cycles against 32 for their weight set when its request is taken before the swap (see Late weight requests in FP16). ``measure_fp16_56x56_f4`` has 14-tile batches (56-pixel rows), so its passes are 56 busy cycles long. Its sets are full at most 32 cycles after the swap, yet the array idles for one cycle after every pass (2,687 cycles, 98.25% busy in ``make perf``), after the next set is already full.
    * - SPARSE with short tile rows
-     - a sparse set fills in 26 cycles and reaches the array about 34 cycles after the swap before it, so passes of fewer tiles leave the array waiting (design review finding P4). The 56x56x64-to-64 SPARSE layer with BAND_ROWS 1 has 28-tile passes and keeps the array busy in 82.83% of cycles from first to last tile (25,088 of 30,290), 0.600 times the cycles of the dense layer, against 99.50% and 0.570 with BAND_ROWS 2 (``make perf``, ``perf-sparse``). The specification tells software to choose an even BAND_ROWS where tile rows are short.
+     - a sparse set fills in 26 cycles and reaches the array about 34 cycles after the swap before it, so passes of fewer tiles leave the array waiting (design review finding P4). The 56x56x64-to-64 SPARSE layer with BAND_ROWS 1 has 28-tile passes and keeps the array busy in 82.65% of cycles from first to last tile (25,088 of 30,355), 0.603 times the cycles of the dense layer, against 99.50% and 0.571 with BAND_ROWS 2 (``make perf``, ``perf-sparse``). The specification tells software to choose an even BAND_ROWS where tile rows are short.
    * - SPARSE at other IN plane pitches
-     - the two planes of a sparse step fall in distinct banks at an IN plane pitch of 2 modulo 4 words (with a row pitch of 4 modulo 16). At 0 modulo 4 the 56x56x64-to-64 SPARSE layer keeps the array busy in 50.00% of cycles (25,088 of 50,175) and takes 1.009 times the cycles of the dense layer (``make perf``, ``perf-sparse``).
+     - the two planes of a sparse step fall in distinct banks at an IN plane pitch of 2 modulo 4 words (with a row pitch of 4 modulo 16). At 0 modulo 4 the 56x56x64-to-64 SPARSE layer keeps the array busy in 50.00% of cycles (25,088 of 50,175) and takes 1.011 times the cycles of the dense layer (``make perf``, ``perf-sparse``).
    * - SPARSE operand registers
      - the array picks a cell's block ahead of its operand register, so the INT8 operand registers are per cell, 12,288 flops, where the dense array had 3,072 per-lane registers, and the select bits add 2,048 more. Keeping per-lane registers for both blocks and putting the choice in front of each multiplier would cost 1,536 flops, with the multiplexer on the multiplier's path. It was not built or timed.
    * - Post-processing write lanes
@@ -206,29 +206,29 @@ checks come on top.
      - 3.9 GB
    * - ktx
      - whole
-     - 394,195
+     - 440,966
      - 0
-     - 50.5%
-     - 462.4
-     - 18.8
-     - 842.7
-     - 8.3
+     - 50.4%
+     - 498.2
+     - 24.2
+     - 912.7
+     - 6.2
      - 0
      - proved
-     - 5.4 min
-     - 5.0 GB
+     - 12.2 min
+     - 5.6 GB
    * - mac
      - 2 of 16 position groups (note 3)
-     - 157,733
+     - 163,000
      - 0
-     - 51.9%
-     - 340.8
-     - 32.2
-     - 1,120.4
-     - 11.2
+     - 51.5%
+     - 336.1
+     - 16.2
+     - 1,235.4
+     - 11.8
      - 0
      - proved
-     - 13.0 min
+     - 8.9 min
      - 2.2 GB
    * - acc
      - whole (note 4)
@@ -342,7 +342,7 @@ Verification limits
    * - Stride-2 F(2x2) at the top level
      - no stride-2 F(2x2) case in ``make test`` has more than 72 channels (``stride2_resident_c67_72``), so the accumulator bound of 8,192 channels is reached only in the accumulator's own bench and the model. The model check recomputes expected bytes in plain loops only for memory-to-memory layers of at most 60,000 multiply-accumulates, so it recomputes every layer of ``stride2_out_sizes_c16`` but no layer of ``stride2_resident_c67_72``, ``stride2_stream_c52``, ``stride2_stream_keep_strips_c49``, ``stride2_strips_leaky_res_c24``, ``stride2_chain3_spad``, ``fp16_stride2_deep_subnormal_f2``, ``stride2_max_width``, ``stride2_max_height_f2`` or their twins, and not the streaming layer of ``stride2_field_limits``. Their expected bytes rest on the model, and in INT8 also on its stride-2 Winograd matching its direct stride 2. A plain-loop recomputation of each of them, the chain through its scratchpad tensors included, was run once outside the suite and matched. The error cases of stride-2 F(2x2) check the recorded error, the halt, the interrupt and the output of the rerun, but the testbench does not tell bursts apart by descriptor, so it cannot show that the failing and younger layers issue no burst after the error. Whether an error meets the older layer's stores is a matter of timing and is not checked: on a copy of ``stride2_err_input_decerr_f2`` that polls ERR_CODE (seed 1), the error showed while CONS_IDX still read 0. Copies of ``stride2_fence_events_f2`` without FENCE on its second layer, or without the event wait of its fourth, failed their check (seed 1). Its third layer's FENCE cannot fail the case, because software sets that layer's event only after the second layer has completed. The aborted layer's own partial writes are not checked, as in the other abort cases. Four stride-2 reset cases meet write bursts in flight behind 200-cycle write responses. ``stride2_reset_writes_f2`` and ``fp16_stride2_reset_writes_f2`` reset the block and the memory model with six or more write bursts outstanding, ``stride2_abort_reset_writes_f2`` resets them 20 cycles after an abort while the abort still drains, and fails if no write burst is then outstanding, and ``stride2_abort_done_reset_f2`` resets the block alone after ABORT_DONE. Each reads every register at its reset value after the reset and checks the rerun's output byte for byte. They do not read STATUS.ABORTING before a reset during an abort, because the model completes an abort at once, and they do not show whether a write burst was part way through its data beats at the reset. The first access after each reset is a register write that is read back, but no block that drops that access was simulated. Copies of each of the four with one expected byte flipped, with the reset or abort moved past the end of the layer, without the reset, or with the write count started before the layer that the reset stops failed their checks (seed 1), and so did a copy of ``stride2_abort_reset_writes_f2`` whose abort had drained before the reset. The model check recomputes no case of these flows in plain loops. The rerun's expected bytes of the three INT8 cases were recomputed once in plain loops outside the suite and matched, and those of ``fp16_stride2_reset_writes_f2`` rest on the model. The two stride-2 proofs (``s2w_start``, ``s2w_mid``) start from one fixed stride-2 layer at depth 20, and the free descriptors of every proof stay stride 1. The accumulator bench lets one step stand for up to 512 equal input blocks to reach the 8,192-channel bound, and the post-processing bench times its full rate from each job's 16th beat. The FP16 stride-2 model and its plain-loop check were written from the same rules; the independent checks of FP16 are onnxruntime's float16 Conv, within the accuracy bound, and the float64 accuracy runs.
    * - SPARSE verification
-     - the sequencer's proofs start from dense layers only, so no proof covers a sparse layer's pair passes or chunks; the sequencer bench checks them against its own loop-nest reference, which the sequencer's designer wrote. The kernel transform bench packs its sets and decodes their expected values from the specification's layout with code written together, so a shared misreading would show only at the top level against the model. No top-level case has more than 72 input channels in SPARSE, so the 8,192-channel bounds are reached only in the model, the accumulator bench (where one step stands for up to 2,047 equal lane pairs) and the array bench. The output transform's bound of 2^34.9 rests on the model's search over extreme input tiles, and an assertion in the accumulator checks it in every run.
+     - one sequencer proof (``sparse_mid``) starts from a resident SPARSE layer of three input blocks at its first compute task, and reaches a full pair step and the last odd pair within its depth. No proof starts from a streaming SPARSE layer, and the loads of a sparse layer's sets before its first compute task are proved for dense layers only. The sequencer bench checks the chunks against its own loop-nest reference, which the sequencer's designer wrote. The kernel transform bench packs its sets and decodes their expected values from the specification's layout with code written together, so a shared misreading would show only at the top level against the model. The largest top-level SPARSE case has 2,112 input channels (``sparse_saturate``), so the 8,192-channel bounds are reached only in the model, the accumulator bench (where one step stands for up to 2,047 equal lane pairs) and the array bench. The output transform's bound of 2^34.9 rests on the model's search over extreme input tiles, and an assertion in the accumulator checks it in every run.
    * - Waived mutants
      - M21 (reset value of the post-processing's context claim) survives every test and is the one waived row. The invariant that makes it equivalent is proved by k-induction, but the outputs of the design and the mutant are compared only to depth 12 (``make mutant-proofs``). The twelve rows drawn over the FP16 lines fell in the accumulator, the input transform and the FP library only.
    * - Mutants proved equivalent

@@ -73,9 +73,9 @@ reference model. Open items and measured limits are listed in Known issues.
 | 112x112x64-to-64 INT8 stride-2 F(2x2) at an IN row pitch of 4 modulo 16, cycles and array busy | none | 197,790, 50.00% | `make perf` |
 | 14x14x512-to-7x7x512 INT8 stride 2, cycles and array busy: stride-2 F(2x2), direct | none | 420,943, 36.00%; 488,032, 54.43% | `make perf-deep` |
 | MAC array busy from first to last tile, 56x56x64-to-64 INT8 F(2x2) with every pair pruned (SPARSE), IN row pitch 4 and plane pitch 2 modulo 4, 150-cycle read latency, ready low on 20% of cycles | at least 90% | 99.50% (25,088 of 25,215 cycles) | `make perf` (`perf-sparse`) |
-| SPARSE cycles over dense F(2x2) cycles on that layer | at most 0.62 | 0.570 (32,458 against 56,907) | `make perf` (`perf-sparse`) |
-| The same SPARSE layer with BAND_ROWS 1 (28-tile passes), array busy | none | 82.83% (25,088 of 30,290 cycles), 0.600 times the dense cycles | `make perf` (`perf-sparse`) |
-| The same SPARSE layer at an IN plane pitch of 0 modulo 4, array busy | none | 50.00% (25,088 of 50,175 cycles), 1.009 times the dense cycles | `make perf` (`perf-sparse`) |
+| SPARSE cycles over dense F(2x2) cycles on that layer | at most 0.62 | 0.571 (32,485 against 56,875) | `make perf` (`perf-sparse`) |
+| The same SPARSE layer with BAND_ROWS 1 (28-tile passes), array busy | none | 82.65% (25,088 of 30,355 cycles), 0.603 times the dense cycles | `make perf` (`perf-sparse`) |
+| The same SPARSE layer at an IN plane pitch of 0 modulo 4, array busy | none | 50.00% (25,088 of 50,175 cycles), 1.011 times the dense cycles | `make perf` (`perf-sparse`) |
 
 The requirements set no figure for stride-2 F(2x2) or SPARSE. The targets
 given for the 112x112x64-to-64 stride-2 layer and the 56x56x64-to-64 SPARSE
