@@ -145,9 +145,10 @@ class Compiled:
     """Compiled form of the simulator: one build of a testbench, run by every case of it.
 
     SIM_BUILD_CMD builds a testbench into a folder and SIM_RUN_CMD runs one case
-    of that build. A case whose cycle budget is below SIM_COMPILED_BUDGET runs
-    this form in one slot; a longer case, and a unit bench, which has no budget,
-    runs SIM_CMD, whose run-time compilation pays off only over many cycles."""
+    of that build in one slot. Unit bench cases, which have no cycle budget,
+    and top-level cases whose budget is below SIM_COMPILED_BUDGET run this form.
+    A longer top-level case runs SIM_CMD, whose run-time compilation pays off
+    only over many cycles."""
 
     def __init__(self, outdir, width):
         self.build_template = os.environ.get("SIM_BUILD_CMD", "")
@@ -163,7 +164,7 @@ class Compiled:
         if not (self.build_template and self.run_template and self.budget_cycles):
             return False
         cycles = cycle_budget(case)
-        return cycles is not None and cycles < self.budget_cycles
+        return cycles is None or cycles < self.budget_cycles
 
     def build(self, flist, top, budget=None):
         """Build folder of the testbench, or None, and the build's log; built once for all cases."""
@@ -338,8 +339,8 @@ def main():
     compiled = Compiled(outdir, width)
     short = sum(compiled.takes(c) for c in cases)
     if short:
-        how += (f"; {short} cases with a cycle budget under {compiled.budget_cycles} run one compiled "
-                "build of their testbench in one slot")
+        how += (f"; {short} cases (unit benches, and top-level cases with a cycle budget under "
+                f"{compiled.budget_cycles}) run one compiled build of their testbench in one slot")
     jobs = min(opts.jobs, budget.count) if opts.jobs else max(1, budget.count // (1 if short else width))
     print(f"test: {len(cases)} cases, {min(jobs, len(cases))} at a time on {budget.describe()}, {how}",
           flush=True)
