@@ -103,7 +103,7 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Unit synthesis
      - in the synthesis that ``make pnr`` runs for layout, each unit that stride-2 F(2x2) changed met the clock in its own timing: seq +150.2 ps, itx +156.9 ps, ktx +165.9 ps, acc +129.8 ps and vpu +164 ps. The synthesis tool spends spare time on area, so the same RTL gave between +1.8 and +45 ps for the post-processing in different runs of ``make synth``.
    * - Layout (``make pnr``, ``make equiv``)
-     - every unit routes with no router DRC violation and no negative slack at either corner, and its routed netlist is proved equal to its RTL (see the layout table below). On the current RTL, with SPARSE, the sequencer, the input transform and the post-processing were laid out and proved again. The kernel transform, MAC array and accumulator have changed for SPARSE since their rows, and their layout and equivalence have not been run on the current RTL.
+     - every unit routes with no router DRC violation and no negative slack at either corner, and its routed netlist is proved equal to its RTL (see the layout table below). Every unit that SPARSE changed (sequencer, input transform, kernel transform, MAC array, accumulator and post-processing) was laid out and proved again on the current RTL. The DMA's walker has changed for timing since its row, and its layout and equivalence have not been run on the current RTL.
    * - Netlist simulation
      - ``make gls`` passes on the netlist of the final run of ``make synth`` above, as it did on the run with the post-processing products over two stages. From X, with reset held for one edge, 3 of the 9 control outputs are unknown before the first clock edge and every control output is known in the 1,000 cycles after it (``gls_reset``), and ``direct3x3_s1_pad1`` matches its 1,008 expected bytes on the netlist. Only that one top-level case runs, and cell timing is not simulated. Synthesis turns 1,482 register bits into constants because their value can never change, and for a bit without a reset it takes that constant as the power-up value, so those bits never start from X in the netlist run.
    * - Macro timing
@@ -111,13 +111,12 @@ estimates at the slow corner against the 2,500 ps clock.
 
 
 The layout table gives the last ``make pnr`` and ``make equiv`` run of each
-unit. The sequencer, input transform and post-processing rows are on the
-current RTL, with SPARSE. The kernel transform and accumulator rows are on
-the RTL with stride-2 F(2x2), and the MAC array's row is on the release 1.0
-RTL. SPARSE has changed those three units since, and their layout and proof
-have not been run on the current RTL. The command processor, DMA and scratchpad
-rows are on the release 1.0 RTL, and neither stride-2 F(2x2) nor SPARSE
-changed their logic. Cells are the
+unit. The sequencer, input transform, kernel transform, MAC array,
+accumulator and post-processing rows are on the current RTL, with SPARSE.
+The command processor, DMA and scratchpad rows are on the release 1.0 RTL,
+and neither stride-2 F(2x2) nor SPARSE changed their logic. The DMA's
+walker has since taken carry-select adders for its address sums, and the
+DMA's row has not been run again on that RTL. Cells are the
 standard cells of the routed unit. Slacks are in ps, from the routed unit
 timed again at each corner. DRC is the router's count. Layout time and peak
 memory cover the layout steps, which ``make pnr`` prints. Synthesis and the
@@ -232,17 +231,17 @@ checks come on top.
      - 2.2 GB
    * - acc
      - whole (note 4)
-     - 590,069
+     - 582,913
      - 160
-     - 49.6%
-     - 127.1
-     - 41.7
-     - 999.5
-     - 8.1
+     - 50.1%
+     - 160.3
+     - 37.8
+     - 981.0
+     - 6.7
      - 0
      - proved
-     - 30.8 min
-     - 7.1 GB
+     - 39.7 min
+     - 6.8 GB
    * - vpu
      - whole (note 5)
      - 581,082
@@ -289,17 +288,14 @@ Notes on the rows:
    the fast corner by 2.2 and 3.7 ps). ``make equiv`` sets the same
    parameters on the RTL.
 3. The MAC array is laid out with 2 of its 16 position groups
-   (``POSITION_GROUPS`` in ``syn/pnp_mac.mk``, 123,242 cells after
-   synthesis), because the whole array of about a million cells is estimated
+   (``POSITION_GROUPS`` in ``syn/pnp_mac.mk``), because the whole array of about a million cells is estimated
    at an hour and 16 GB of layout. The array's control still drives two groups
    placed apart, so its nets to every group are buffered, wired and timed, at
    an eighth of the full load. ``make equiv`` sets the same parameter on the
    RTL. Every unit other than the MAC array and the scratchpad is laid out
-   whole. The row is the run on the RTL that rounds the fused dot products in
-   the shared FP32 normalize block. Its layout took 13.0 minutes on a machine
-   loaded with other jobs (5.6 minutes on the RTL before), and its proof 9.6
-   minutes and 3.1 GB.
-4. The accumulator's proof took 3.2 minutes with a peak of 13.2 GB.
+   whole. Its proof took about 5.5 minutes on the current RTL, on a machine
+   loaded with other jobs.
+4. The accumulator's proof took about 4 minutes on the current RTL, and 3.2 minutes with a peak of 13.2 GB on the RTL before.
 
 5. The post-processing is laid out whole. Its RTL has no parameter that sets
    its lane or pixel count (``LANES`` and ``DRAIN_PX`` are constants of the

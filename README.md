@@ -130,10 +130,8 @@ equal to its RTL. On the release 1.0 RTL every unit routes with no router
 DRC violation and no negative setup or hold slack at the WC and BC corners
 at 400 MHz, and every routed netlist is proved equal to its RTL. The same
 holds for the units that stride-2 F(2x2) changed, on the RTL with it, and
-for the sequencer, the input transform and the post-processing on the
-current RTL. SPARSE has also changed the kernel transform, the MAC array and
-the accumulator, whose layout and proof have not been run on the current
-RTL.
+for every unit that SPARSE changed (sequencer, input transform, kernel
+transform, MAC array, accumulator and post-processing) on the current RTL.
 
 The MAC array is laid out with 2 of its 16 position groups
 (`POSITION_GROUPS` in `syn/pnp_mac.mk`), because the whole array is
