@@ -204,22 +204,26 @@ To try a clean clone as CI sees it, run `env -i PATH="$PATH" TERM=dumb
 ### Slots
 
 A job holds one slot for each processor that it keeps busy, so that the load
-of a run alone stays near its slot count. The simulator keeps a second thread
-busy beside the simulation, 1.4 to 2 processors a run on top-level and unit
-testbench cases alike, so every simulator run of `make test` and
-`make mutants` holds two slots (`SIM_THREADS` in `tools/flow.mk`). A budget of fewer
-than four slots cannot run two such runs side by side, so there every run uses
-the simulator's one-thread command (`SIM_CMD_ONE`) and holds one slot. That
-command takes longer on some cases, and in the cases measured its processor
-time ranged from about half to 1.25 times that of the two-thread command. A
-Verilator build holds one slot for each compiler job and a proof task in
-prove mode two (base case and induction). A coverage run, a proof in bmc or
-cover mode, the model's self-checks and each lint tool hold one each. slang
-parses on one thread for that reason.
-
-Every case still compiles the design itself, about 1.5 s of processor time
-for the top level, because the simulator reuses no compile of a design that
-starts from a random two-state value (Tool flow), and every case starts so.
+of a run alone stays near its slot count. Unit bench cases and top-level
+cases whose cycle budget is under 150,000 cycles (`SIM_COMPILED_BUDGET`)
+run the simulator's compiled form: each testbench is built once in a run
+(about 6 s for the top level, holding two slots), and each case runs that
+build on one thread in one slot. A longer top-level case runs the
+simulator's own command (`SIM_CMD`), which compiles the design for each case
+and compiles hot code on a second thread while it runs, so it holds two
+slots (`SIM_THREADS`). On short cases the compiled form takes a fraction of
+that command's processor time, and on long ones more (`tools/flow.mk` gives
+the pairs measured). The 390 top-level cases under the budget used 2,247 s of
+processor time in the compiled form (`dv/run_tests.py --only` with those
+cases, the runner of `make test`, on two slots of a machine loaded with other
+work), against 5,948 s for the same cases under `SIM_CMD` in the CI run
+before. A budget of fewer than four slots cannot run two cases of
+`SIM_CMD` side by side, so there the long cases use its one-thread form
+(`SIM_CMD_ONE`) and hold one slot. A Verilator build holds one slot for each
+compiler job and a proof task in prove mode two (base case and induction). A
+coverage run, a proof in bmc or cover mode, the model's self-checks and each
+lint tool hold one each. slang parses on one thread, and the Python
+references that the unit benches start keep NumPy's BLAS on one thread.
 
 A waived mutant row runs against one case of its list that reaches its line
 (`MUTANT_WAIVED_CASES` in the `Makefile`), not the whole list, because its
