@@ -134,6 +134,8 @@ module pnp_seq_tiler
   addr_t chunk_in_addr_r;
   spad_addr_t chunk_plane_r;
   logic chunk_small;
+  logic chunk_small_r;
+  blk_t nib_nxt;
   blk_t chunk_step;
   blk_t chunk_next;
   blk_t chunk_left;
@@ -169,13 +171,14 @@ module pnp_seq_tiler
   assign last_ob_group = (ob_off_r + BLK_W'(1) == nob_r);
   assign last_ob_layer = (ob_r + BLK_W'(1) == cfg_r.ob);
   assign last_chunk = (ib0_r + nib_r == cfg_r.ib);
-  assign chunk_small = (nib_r != cfg_r.chunk_max);
+  assign chunk_small = chunk_small_r;
 
   // Size of the next chunk. Sparse chunks hold whole pairs, so the last one has
   // one block fewer when IB is odd.
   assign chunk_step = cfg_r.sparse ? BLK_W'(2) : BLK_W'(1);
   assign chunk_next = (big_left_r > BLK_W'(1)) ? cfg_r.chunk_max : cfg_r.chunk_max - chunk_step;
   assign chunk_left = cfg_r.ib - ib0_r - nib_r;
+  assign nib_nxt = (cfg_r.sparse && (chunk_next > chunk_left)) ? chunk_left : chunk_next;
 
   // Size the band. The band is the last when no more than BAND_ROWS tile rows are
   // left, which is the same as band_tr0_r + band_ntr_r reaching TR.
@@ -300,6 +303,7 @@ module pnp_seq_tiler
       par_half_r <= 1'b0;
       ib0_r <= '0;
       nib_r <= '0;
+      chunk_small_r <= 1'b0;
       big_left_r <= '0;
       chunk_plane_r <= '0;
       chunk_half_r <= 1'b0;
@@ -464,6 +468,7 @@ module pnp_seq_tiler
           if (i_load_ready) begin
             ib0_r <= '0;
             nib_r <= cfg_r.chunk_max;
+            chunk_small_r <= 1'b0;
             big_left_r <= cfg_r.chunk_big;
             chunk_first_r <= 1'b1;
             chunk_wgt_addr_r <= ob_wgt_addr_r;
@@ -490,7 +495,10 @@ module pnp_seq_tiler
               // Step to the next chunk
               // Large chunks come first and hold one block more than the others.
               ib0_r <= ib0_r + nib_r;
-              nib_r <= (cfg_r.sparse && (chunk_next > chunk_left)) ? chunk_left : chunk_next;
+              // Register whether the next chunk is small, so that the address
+              // steps below do not wait on a compare of its size
+              nib_r <= nib_nxt;
+              chunk_small_r <= (nib_nxt != cfg_r.chunk_max);
               if (big_left_r != 0) big_left_r <= big_left_r - BLK_W'(1);
               chunk_wgt_addr_r <= chunk_wgt_addr_r + addr_t'(cfg_r.chunk_wgt_bytes) -
                   (chunk_small ? addr_t'(cfg_r.pair_words) << 5 : '0);
@@ -696,6 +704,10 @@ module pnp_seq_tiler
 
   // Check KEEP only streams
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy && cfg_r.keep |-> cfg_r.stream);
+
+  // Check the registered small-chunk flag wherever a chunk steps
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == T_STASK |-> chunk_small_r == (nib_r != cfg_r.chunk_max));
 
   // Reference values of the kept registers
   logic ref_last_band;
