@@ -135,6 +135,9 @@ module pnp_seq_tiler
   spad_addr_t chunk_plane_r;
   logic chunk_small;
   logic chunk_small_r;
+  addr_t chunk_wgt_small_r;
+  addr_t chunk_in_small_r;
+  spad_addr_t chunk_plane_small_r;
   blk_t nib_nxt;
   blk_t chunk_step;
   blk_t chunk_next;
@@ -469,6 +472,10 @@ module pnp_seq_tiler
             ib0_r <= '0;
             nib_r <= cfg_r.chunk_max;
             chunk_small_r <= 1'b0;
+            chunk_wgt_small_r <= addr_t'(cfg_r.chunk_wgt_bytes) - (addr_t'(cfg_r.pair_words) << 5);
+            chunk_in_small_r <= addr_t'(cfg_r.chunk_in_stride) -
+                (addr_t'(desc_r.in_plane_pitch) << cfg_r.sparse);
+            chunk_plane_small_r <= cfg_r.chunk_plane_stride - (desc_r.in_pp << cfg_r.sparse);
             big_left_r <= cfg_r.chunk_big;
             chunk_first_r <= 1'b1;
             chunk_wgt_addr_r <= ob_wgt_addr_r;
@@ -500,12 +507,14 @@ module pnp_seq_tiler
               nib_r <= nib_nxt;
               chunk_small_r <= (nib_nxt != cfg_r.chunk_max);
               if (big_left_r != 0) big_left_r <= big_left_r - BLK_W'(1);
-              chunk_wgt_addr_r <= chunk_wgt_addr_r + addr_t'(cfg_r.chunk_wgt_bytes) -
-                  (chunk_small ? addr_t'(cfg_r.pair_words) << 5 : '0);
-              chunk_in_addr_r <= chunk_in_addr_r + addr_t'(cfg_r.chunk_in_stride) -
-                  (chunk_small ? addr_t'(desc_r.in_plane_pitch) << cfg_r.sparse : '0);
-              chunk_plane_r <= chunk_plane_r + cfg_r.chunk_plane_stride -
-                  (chunk_small ? desc_r.in_pp << cfg_r.sparse : '0);
+              // A small chunk steps by the strides less one block, taken
+              // from registers to keep the shift and subtract off this add
+              chunk_wgt_addr_r <= chunk_wgt_addr_r +
+                  (chunk_small ? chunk_wgt_small_r : addr_t'(cfg_r.chunk_wgt_bytes));
+              chunk_in_addr_r <= chunk_in_addr_r +
+                  (chunk_small ? chunk_in_small_r : addr_t'(cfg_r.chunk_in_stride));
+              chunk_plane_r <= chunk_plane_r +
+                  (chunk_small ? chunk_plane_small_r : cfg_r.chunk_plane_stride);
               state_r <= T_SWGT;
             end else begin
               serial_r <= serial_r + 1'b1;
@@ -705,9 +714,17 @@ module pnp_seq_tiler
   // Check KEEP only streams
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy && cfg_r.keep |-> cfg_r.stream);
 
-  // Check the registered small-chunk flag wherever a chunk steps
+  // Check the registered small-chunk flag and strides wherever a chunk steps
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    state_r == T_STASK |-> chunk_small_r == (nib_r != cfg_r.chunk_max));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == T_STASK |->
+                   chunk_wgt_small_r == addr_t'(cfg_r.chunk_wgt_bytes) -
+                   (addr_t'(cfg_r.pair_words) << 5) &&
+                   chunk_in_small_r == addr_t'(cfg_r.chunk_in_stride) -
+                   (addr_t'(desc_r.in_plane_pitch) << cfg_r.sparse) &&
+                   chunk_plane_small_r == spad_addr_t'(cfg_r.chunk_plane_stride -
+                   (desc_r.in_pp << cfg_r.sparse)));
 
   // Reference values of the kept registers
   logic ref_last_band;
