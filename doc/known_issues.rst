@@ -89,7 +89,7 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Item
      - State
    * - Full-size synthesis (``make synth``)
-     - misses 400 MHz at the slow corner by 76 ps, 3.0% of the period, in the timing of the whole design, on the final RTL with SPARSE (``make synth SYN_THREADS=4``: 2,765,816 cells, 866,140 um2). Its worst path is the DMA load walker's multiply-accumulate (``u_dma/u_ld_walk.mul_acc_r[0]`` to ``mul_acc_r[39]``), a 40-bit sum whose RTL has not changed since release 1.0. Per unit (slack against the full period and unused share in ps): cmd +37.7, 78.7; dma +20.2, 48.8; spad +18.3, 35.8; seq +25.2, 16.2; itx +73.0, 128.6; ktx +68.2, 60.8; mac +76.0, 129.7; acc +77.4, 103.2; vpu +14.1, 13.8; and +11.6 ps for the paths of the top. Three runs were made on the way, each after one change, and each failed a different path. With the INT8 post-processing products over two stages (before SPARSE) it gave -56 ps at the sequencer's next-band load payload (``u_seq/u_tiler.band_ntr_r`` to ``u_seq/u_load_queue.mem_r``), 2,680,337 cells and 853,013 um2, and the post-processing was no longer the worst. With SPARSE and the load payload taken from tiler registers it gave -119 ps at the descriptor check's multiplier (``u_seq/u_check.u_mul.b_r`` to ``partial_r``, a 32x4 digit product), 2,767,051 cells and 866,239 um2, with the sequencer's own estimate down to +16.3 ps. Taking that multiplier two bits a cycle gave the figure above. No clock was relaxed and no exception added. The next step would be to split the walker's accumulate by carry select as the post-processing's adds are.
+     - misses 400 MHz at the slow corner by 33 ps, 1.3% of the period, in the timing of the whole design, on the final RTL with SPARSE (``make synth SYN_THREADS=4``: 2,767,736 cells, 866,403 um2). Its worst path lies in the FP16 kernel transform (``u_ktx/u_fp.g_lane[16].u_lane.quot_carry_r[0]`` to ``value_r[30]``), whose RTL was the same in every run below. Per unit (slack against the full period and unused share in ps): cmd +36.7, 78.7; dma +17.5, 41.8; spad +17.9, 35.2; seq +32.7, 19.1; itx +73.0, 128.6; ktx +64.7, 60.8; mac +76.0, 129.7; acc +89.3, 103.2; vpu +18.8, 13.8; and +11.6 ps for the paths of the top. Five runs were made with SPARSE, each after one change, and each failed a different path. With the load payload taken from tiler registers it gave -119 ps at the descriptor check's multiplier (``u_seq/u_check.u_mul.b_r`` to ``partial_r``). Taking that multiplier two bits a cycle gave -76 ps at the DMA load walker's multiply-accumulate (``u_dma/u_ld_walk.mul_acc_r[0]`` to ``mul_acc_r[39]``, 2,765,816 cells). One carry-select adder shared by the walker's steps, and carry-select adders for its plane and row steps, gave -75 ps at the tiler's chunk weight address (``u_seq/u_tiler.nib_r[0]`` to ``chunk_wgt_addr_r[38]``, 2,765,096 cells), behind a compare of the chunk size. Registering that compare gave -36 ps at the chunk input address (``u_seq/u_tiler.cfg_r[794]`` to ``chunk_in_addr_r[37]``, 2,766,432 cells), behind the shift and subtract of a small chunk's stride. Taking the small-chunk strides from registers gave the figure above. Before SPARSE, with the INT8 post-processing products over two stages, it gave -56 ps at the sequencer's next-band load payload. No clock was relaxed and no exception added. ``make gls`` passes on the netlists of the last two runs.
    * - Full-size synthesis, run before
      - on the RTL with stride-2 F(2x2) and the post-processing products in one stage, ``make synth`` missed by 36 ps at ``u_vpu/g_pixel[0].g_lane[1].u_lane.t_r`` to ``pp_hl_r`` (2,647,694 cells, 847,433 um2, vpu +19.5 ps with 13.8 ps unused). Two earlier rounds had split the lanes' adds by carry select and given the partial products register copies of their operand, and each moved the worst path to the next wide adder or multiplier of the post-processing (-144, -45, -47 and -79 ps). Runs of the same logic differed by about 11 ps.
    * - Post-processing unit synthesis
@@ -103,7 +103,7 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Unit synthesis
      - in the synthesis that ``make pnr`` runs for layout, each unit that stride-2 F(2x2) changed met the clock in its own timing: seq +150.2 ps, itx +156.9 ps, ktx +165.9 ps, acc +129.8 ps and vpu +164 ps. The synthesis tool spends spare time on area, so the same RTL gave between +1.8 and +45 ps for the post-processing in different runs of ``make synth``.
    * - Layout (``make pnr``, ``make equiv``)
-     - every unit routes with no router DRC violation and no negative slack at either corner, and its routed netlist is proved equal to its RTL (see the layout table below). Every unit that SPARSE changed (sequencer, input transform, kernel transform, MAC array, accumulator and post-processing) was laid out and proved again on the current RTL. The DMA's walker has changed for timing since its row, and its layout and equivalence have not been run on the current RTL.
+     - every unit routes with no router DRC violation and no negative slack at either corner, and its routed netlist is proved equal to its RTL (see the layout table below). Every unit that SPARSE changed (sequencer, input transform, kernel transform, MAC array, accumulator and post-processing) was laid out and proved again on the current RTL. The DMA and the sequencer, which have since changed for timing, were laid out and proved again on the final RTL.
    * - Netlist simulation
      - ``make gls`` passes on the netlist of the final run of ``make synth`` above, as it did on the run with the post-processing products over two stages. From X, with reset held for one edge, 3 of the 9 control outputs are unknown before the first clock edge and every control output is known in the 1,000 cycles after it (``gls_reset``), and ``direct3x3_s1_pad1`` matches its 1,008 expected bytes on the netlist. Only that one top-level case runs, and cell timing is not simulated. Synthesis turns 1,482 register bits into constants because their value can never change, and for a bit without a reset it takes that constant as the power-up value, so those bits never start from X in the netlist run.
    * - Macro timing
@@ -111,12 +111,11 @@ estimates at the slow corner against the 2,500 ps clock.
 
 
 The layout table gives the last ``make pnr`` and ``make equiv`` run of each
-unit. The sequencer, input transform, kernel transform, MAC array,
-accumulator and post-processing rows are on the current RTL, with SPARSE.
-The command processor, DMA and scratchpad rows are on the release 1.0 RTL,
-and neither stride-2 F(2x2) nor SPARSE changed their logic. The DMA's
-walker has since taken carry-select adders for its address sums, and the
-DMA's row has not been run again on that RTL. Cells are the
+unit. The sequencer, DMA, input transform, kernel transform, MAC array,
+accumulator and post-processing rows are on the current RTL, with SPARSE and
+the timing changes of the DMA walker and the tiler. The command processor
+and scratchpad rows are on the release 1.0 RTL, and neither stride-2 F(2x2)
+nor SPARSE changed their logic. Cells are the
 standard cells of the routed unit. Slacks are in ps, from the routed unit
 timed again at each corner. DRC is the router's count. Layout time and peak
 memory cover the layout steps, which ``make pnr`` prints. Synthesis and the
@@ -153,16 +152,16 @@ checks come on top.
      - 0.4 GB
    * - dma
      - whole (note 1)
-     - 105,619
+     - 109,604
      - 13
-     - 50.2%
-     - 271.8
-     - 10.8
-     - 1,128.1
-     - 11.6
+     - 50.8%
+     - 494.9
+     - 14.3
+     - 1,082.0
+     - 4.7
      - 0
      - proved
-     - 3.7 min
+     - 3.0 min
      - 1.6 GB
    * - spad
      - a quarter (note 2)
@@ -179,17 +178,17 @@ checks come on top.
      - 3.6 GB
    * - seq
      - whole
-     - 61,444
+     - 62,559
      - 0
-     - 51.3%
-     - 323.8
-     - 32.9
-     - 855.4
-     - 7.9
+     - 51.1%
+     - 307.6
+     - 35.4
+     - 845.9
+     - 9.1
      - 0
      - proved
-     - 2.5 min
-     - 0.9 GB
+     - 1.9 min
+     - 1.0 GB
    * - itx
      - whole (note 6)
      - 337,488

@@ -118,10 +118,10 @@ the timing of the whole design meet 400 MHz at the slow corner, the whole
 design with 6 ps to spare (two runs, the same figure), with 2,599,694 cells
 and 842,215 um2. On the current RTL, with stride-2 F(2x2) and SPARSE, every
 path of the layout estimate still meets the clock, but the timing of the
-whole design misses it by 76 ps (3.0% of the period), with 2,765,816 cells
-and 866,140 um2. Its worst path is a 40-bit accumulate of the DMA's load
-walker. Each change made for timing moved the worst path to another unit,
-and Known issues, Synthesis and layout, gives every run. `make gls` passes
+whole design misses it by 33 ps (1.3% of the period), with 2,767,736 cells
+and 866,403 um2. Its worst path lies in the FP16 kernel transform. Each
+change made for timing moved the worst path to another place, and Known
+issues, Synthesis and layout, gives every run. `make gls` passes
 on the netlists. It leaves reset from X with every control output known and
 runs one top-level case.
 
