@@ -158,6 +158,7 @@ class Compiled:
         self.width = width
         self.lock = threading.Lock()
         self.builds = {}
+        self.build_seconds = 0.0
 
     def takes(self, case):
         """Whether the case runs the compiled form."""
@@ -190,6 +191,8 @@ class Compiled:
             text += f"\nwall-clock limit of {BUILD_LIMIT:.0f} s hit\n"
         with open(log, "w") as handle:
             handle.write(cmd + "\n" + text)
+        with self.lock:
+            self.build_seconds += cpu
         binary = shlex.split(self.run_template.format(dir=folder, top=top, seed=1, args=""))[0]
         ok = code == 0 and os.path.exists(binary)
         print(f"test: compiled form of {top} {'built' if ok else 'failed to build'} in "
@@ -425,8 +428,11 @@ def main():
             margin = f", {limit / cpu:.0f} times the processor time" if cpu >= 1 else ""
             print(f"  {secs:6.0f} s  {cpu:6.0f} s  {name}  (limit {limit:.0f} s{margin})")
     if used:
-        total = sum(used.values())
-        print(f"test: {total:.0f} s of processor time in {len(used)} cases, "
+        # Count the builds of the compiled form with the cases that ran on them
+        total = sum(used.values()) + compiled.build_seconds
+        builds = len(compiled.builds)
+        print(f"test: {total:.0f} s of processor time in {len(used)} cases"
+              + (f" and {builds} build{'s' if builds > 1 else ''}" if builds else "") + ", "
               f"{total / budget.count:.0f} s on {budget.count} idle processors")
     print(f"known failing: {xfail} still failing, {xpass} now passing")
     print(f"{passed} passed, {failed} failed")
