@@ -31,7 +31,8 @@ lint:
 MODEL_CHECK := $(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
 # Simulator commands and the slots that one run holds
-SIM_ENV = SIM_CMD='$(SIM_CMD)' SIM_CMD_ONE='$(SIM_CMD_ONE)' SIM_THREADS='$(SIM_THREADS)' \
+SIM_ENV_PLAIN = SIM_CMD='$(SIM_CMD)' SIM_CMD_ONE='$(SIM_CMD_ONE)' SIM_THREADS='$(SIM_THREADS)'
+SIM_ENV = $(SIM_ENV_PLAIN) \
 	SIM_BUILD_CMD='$(SIM_BUILD_CMD)' SIM_RUN_CMD='$(SIM_RUN_CMD)' SIM_COMPILED_BUDGET='$(SIM_COMPILED_BUDGET)'
 
 test: cases
@@ -67,9 +68,12 @@ elab:
 MUTANT_UNITS := pnp_cmd,pnp_dma,pnp_spad,pnp_seq,pnp_itx,pnp_ktx,pnp_mac,pnp_acc,pnp_vpu,pnp_fp
 
 # Each mutant runs its cases one at a time, because the first failure ends its
-# run and a case started beside it would be wasted
+# run and a case started beside it would be wasted. Mutants run the simulator's
+# own command, not the compiled form: M11 selects bits past the end of a
+# vector, and under the compiled form no test fails on it, while an assertion
+# fails under the simulator's own command.
 mutants: cases
-	$(SIM_ENV) $(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --out $(BUILD)/mutants \
+	$(SIM_ENV_PLAIN) $(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --out $(BUILD)/mutants \
 		--cases-from $(BUILD)/cases --cases-from $(BUILD)/itx_cases --jobs 6 --test-jobs 1 \
 		$(foreach row,$(MUTANT_WAIVED_CASES),--waived-case $(row)) \
 		$(foreach row,$(MUTANT_FIRST_CASES),--first-case $(row))
