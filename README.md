@@ -56,14 +56,14 @@ reference model. Open items and measured limits are listed in Known issues.
 | MAC array busy from first to last tile, 56x56x64-to-64 INT8 F(2x2), 150-cycle read latency, ready low on 20% of cycles | at least 85% | 99.75% (50,176 of 50,303 cycles) | `make perf` |
 | F(2x2) cycles over direct cycles on that layer | at most 0.5 | 0.419 (56,953 against 135,974) | `make perf` |
 | DMA read bandwidth, long box, 200-cycle read latency | at least 90% | 99.4% (32,768 beats in 32,968 cycles) | `make dma-bw` |
-| RTL line and branch coverage | at least 90% | 99.9% lines (3,196 of 3,200), 99.4% branches (1,587 of 1,596), 118 of 118 cover points | `make coverage` |
+| RTL line and branch coverage | at least 90% | 99.8% lines (3,281 of 3,287), 99.3% branches (1,671 of 1,682), 137 of 137 cover points | `make coverage` |
 | FP16 F(2x2) accuracy, largest error over the sum of absolute products, 1/3/8/64 input channels | under 2^-9 | 2^-11.05 worst (RTL runs), 2^-11.07 worst (model) | `make accuracy` |
 | FP16 F(4x4) accuracy, same measure | under 2^-7 | 2^-11.36 worst (RTL runs), 2^-11.05 worst (model) | `make accuracy` |
-| Mutants killed | 30, at most two waived | 49 of 51 rows killed, 2 waived as equivalent | `make mutants` |
+| Mutants killed | 30, at most two waived | 61 of 65 rows killed (M11 in a run of its row alone, see CI), 3 proved equivalent, 1 waived | `make mutants` |
 | MAC array busy from first to last tile, 112x112x64-to-64 INT8 stride-2 F(2x2) with PAD (IN row pitch 2 modulo 16), 150-cycle read latency, ready low on 20% of cycles | at least 85% | 98.31% (92,416 of 94,008 cycles) | `make perf` |
 | Stride-2 F(2x2) cycles over direct stride-2 cycles on that layer | at most 0.75 | 0.683 (106,951 against 156,610) | `make perf` |
 | FP16 stride-2 F(2x2) accuracy, same measure | under 2^-9 | 2^-11.51 worst (RTL runs), 2^-11.10 worst (model) | `make accuracy` |
-| Formal proofs of ordering and ownership | all pass | 17 of 17 tasks, the scoreboard unbounded | `make formal` |
+| Formal proofs of ordering and ownership | all pass | 18 of 18 tasks, the scoreboard unbounded | `make formal` |
 | 1x1 INT8 layer with 16 input channels, array busy | none | 41.38% (8,064 of 19,489 cycles) | `measure_1x1_c16` in `make test` |
 | 56x56x64-to-64 FP16 cycles, array busy from first to last tile: F(2x2), F(4x4), direct | none | 221,257, 100.0%; 174,127, 98.2%; 536,995, 100.0% | `make perf` |
 | FP16 F(4x4) on that layer, longest time from a swap to the next full weight set, against the pass from swap to swap | none | 32 cycles against 57 (14-tile batches) | `make perf` |
@@ -224,6 +224,9 @@ compiler job and a proof task in prove mode two (base case and induction). A
 coverage run, a proof in bmc or cover mode, the model's self-checks and each
 lint tool hold one each. slang parses on one thread, and the Python
 references that the unit benches start keep NumPy's BLAS on one thread.
+`make mutants` runs the simulator's own command on every case, because one
+mutant row is killed only there (Known issues, Compiled form of the
+simulator).
 
 A waived mutant row runs against one case of its list that reaches its line
 (`MUTANT_WAIVED_CASES` in the `Makefile`), not the whole list, because its
@@ -236,58 +239,36 @@ that only a case late in its list kills starts with that case
 
 ### Results
 
-The latest run, on the current RTL with SPARSE, on a clean clone with an
-empty environment, passed every step (1,047 passed, 0 failed) in 2,580 s on
-the 8-processor machine, with layouts running beside it at times (load
-average 13.80 at its end, highest 14.17), and used 17,528 s of processor
-time: `make test` 11,148 s, `make coverage` 3,658 s, `make formal` 1,463 s,
-`make mutants` 1,111 s (63 rows: 59 killed, 1 waived, 3 proved
-equivalent), `make lint` 79 s and `make cases` 65 s. Coverage reached 99.9%
-of lines (3,275 of 3,279), 99.3% of branches (1,663 of 1,674) and 133 of
-133 cover points, running every new case that `dv/cov/cases.list` does not
-name, because the list was not chosen again. On 2 processors that run would
-need at least 8,764 s, past CI's two hours.
+The two latest runs of `.ci/run`, on clean clones with an empty environment,
+ran at the same time on one 8-processor machine, each pinned to its own
+processors, so each saw the other's memory traffic and load average. The
+run on six processors is of the final commit but for the mutants' command
+(it ran them on the compiled form, where M11 survived, and so failed that
+step only). The run on two processors is of the commit before the tiler's
+two timing changes, with the same command for the mutants.
 
-The run before it, of the runner as it was before
-`MUTANT_FIRST_CASES` and the one-thread slang, on a clean clone with an empty
-environment, passed every step (930 passed, 0 failed) in 3,944 s with
-13,884 s of processor time. It ran on the 8-processor machine shared with
-other work, whose load average was 12 to 27 during the run and 24.67 at its
-end. That figure counts the other jobs and does not show the load of a run
-alone, so the running and ready threads of the run's own process tree were
-sampled every 5 s instead: 7.7 on average against its 8 slots (see Known
-issues, Load of the CI run). Processor times measured on a loaded machine
-can differ from those of a run alone, which was not made. Its steps took:
+| Run | Result | Run time | Processor time | `make test` | `make coverage` | `make formal` | `make mutants` | `make lint` | `make cases` |
+|---|---|---|---|---|---|---|---|---|---|
+| `taskset -c 2-7` (6 processors) | 1,056 passed, 1 failed (mutants) | 2,730 s | 14,274 s | 8,374 s | 2,589 s | 1,931 s | 1,179 s | 103 s | 91 s |
+| `taskset -c 0,1` (2 processors) | 1,056 passed, 1 failed (mutants) | 6,672 s | 12,675 s | 7,004 s | 2,608 s | 1,737 s | 1,118 s | 107 s | 93 s |
 
-| Step | Processor time | What it spent |
-|---|---|---|
-| `make test` | 9,117 s | 923 cases, 7,327 s in the 435 top-level cases and 1,599 s in the 488 unit testbench cases, and the model's self-checks beside them |
-| `make mutants` | 1,506 s | the 51 rows, 49 killed and 2 waived. M21 and M35 took 2 s and 3 s against their one case each. M49 and M50 took 482 s and 481 s through the post-processing list to `vpu_s2_random.s37`, and 16 s and 15 s in a later run of those two rows with `MUTANT_FIRST_CASES` |
-| `make coverage` | 1,711 s | builds of 8 testbenches (1,346 s, the top level 924 s) and the 61 cases of `dv/cov/cases.list`, 99.9% of lines (3,194 of 3,198), 99.4% of branches (1,581 of 1,590) and 118 of 118 cover points |
-| `make formal` | 1,396 s | 17 proof tasks, all passed, and their 4 prefix traces |
-| `make lint` | 82 s | |
-| `make cases` | 67 s | |
-| `make elab`, `make tools-check` | 2 s | |
+The six-processor run's cases used 8,079 s of processor time: 3,995 s in the
+93 top-level cases that run the simulator's own command, and 3,995 s in the
+957 cases and 18 builds of the compiled form (2,820 s of them top-level).
+Coverage reached 99.8% of lines (3,281 of 3,287), 99.3% of branches (1,671
+of 1,682) and 137 of 137 cover points with the list chosen again (64 cases,
+and the sparse cases added after it). Formal passed 18 of 18 tasks. The
+mutants gave 60 killed, M11 survived, 1 waived and 3 proved equivalent; a
+run of M11 alone on the simulator's own command, which `make mutants` now
+uses, killed it with `ktx_random.s1`.
 
-With the first cases of M49 and M50 the same run would use about 12,950 s
-(932 s less), so 2 processors would need at least 6,480 s. That misses the
-CI aims of at most 12,000 s of processor time on 8 processors and at most
-6,000 s under `taskset -c 0,1`. No run alone on a machine of its own, and no
-run on 2 processors, was made, so the closing load average of a run alone is
-not known either.
-
-On the release 1.0 RTL a run of `.ci/run` on a clean clone with an empty
-environment, alone on an 8-processor machine, passed every step in 1,406 s,
-with 10,349 s of processor time by its closing line. A run of commit
-`966ff4c`, before the slots followed the threads, alone on a slower
-8-processor machine, passed every step in 2,269 s with 16,510 s of processor
-time and a load average of 20: `make test` 9,513 s, `make mutants` 2,515 s,
-`make coverage` 2,382 s, `make formal` 1,892 s and `make lint` 113 s.
-
-A change of the RTL or of a case can make the coverage list miss a point,
-and `make coverage` then runs every case that the list leaves out (6,593 s
-of processor time once), until the list is chosen again
-(`make coverage-select`).
+These runs miss the CI aims of at most 12,000 s of processor time on 8
+processors and at most 6,000 s under `taskset -c 0,1`. No run alone on 8
+processors was made on this runner (Known issues, CI time on two
+processors). The run before this runner, on the RTL with SPARSE, used
+17,528 s of processor time on 8 processors shared with layouts (`make test`
+11,148 s, `make coverage` 3,658 s). On the release 1.0 RTL a run alone on an
+8-processor machine used 10,349 s in 1,406 s.
 
 ## Documents
 
