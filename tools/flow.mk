@@ -33,9 +33,10 @@ SIM_CMD_ONE = poppy sim --threads 1 --build-threads 0 -f {filelist} --top {top} 
 #   deep_3x3_8192_f2 (189,429)                     57.5 against 55.8
 #   measure_1x1_c16 (235,653)                      86.3 against 50.4
 #   random_stream_1 (403,529)                     105.2 against 58.3
-# Unit bench cases, one after the other in the same way: spad_random 11.3
-# against 22.2, ktx_random 2.1 against 9.7, acc_fp_f4_stale 18.5 against
-# 20.7, vpu_fp16_random 25.1 against 27.0 and fp_random 15.9 against 12.9.
+# Unit bench cases, one after the other on the same loaded machine but not
+# pinned to two processors: spad_random 11.3 against 22.2, ktx_random 2.1
+# against 9.7, acc_fp_f4_stale 18.5 against 20.7, vpu_fp16_random 25.1
+# against 27.0 and fp_random 15.9 against 12.9.
 # Unit bench cases and top-level cases whose cycle budget is under
 # SIM_COMPILED_BUDGET therefore run the compiled form in one slot, and the
 # longer top-level cases run SIM_CMD. The build holds SIM_THREADS slots.
