@@ -19,19 +19,25 @@ create_clock -name port_clk -period $clock_period
 set_clock_uncertainty -setup 50 [get_clocks port_clk]
 set_clock_uncertainty -hold 20 [get_clocks port_clk]
 
-# The layout gives the virtual clock the slow corner's tree latency at both
-# corners, while the neighbour's tree, like this one, is about half as deep at
-# the fast corner: 137 ps against 72 ps in the layout of the command processor,
-# whose tree is the shallowest of the units. Every minimum delay gives back
-# 60 ps, so that hold is checked against the neighbour's fast-corner clock and
-# not against a clock that arrives late. Deeper trees gain more than this.
+# The layout gives the virtual clock one latency for both corners: its early
+# latency is the soonest arrival of the clock at this unit's registers at the
+# fast corner, and its late latency lies among the arrivals at the slow
+# corner. An input is therefore launched for the hold check no later than a
+# neighbour with a tree like this one launches at the fast corner, and its
+# minimum delay takes no tree difference. An output is captured for the hold
+# check at the late latency, while such a neighbour captures at most at its
+# latest fast-corner arrival, so every minimum output delay gives back 60 ps
+# of that difference. The layout check fails a unit whose early latency is
+# later than its soonest fast-corner arrival, or whose late latency is less
+# than 60 ps after its latest fast-corner arrival.
 set fast_tree_gain 60
 
-# Hold time of a receiving register at the fast corner, which covers the
-# library's registers up to 32 ps at the slowest data slews, and the shortest
-# clock-to-output and wire of a sending register there
-set receive_hold 30
-set send_min 100
+# Fast corner figures of the library. The shortest clock-to-output of a
+# register is 32.2 ps (DFFHQNx1 at its least load and slew), and a sending
+# register's output wire adds at least 3 ps. The largest hold time is the
+# macros' 50 ps, above the registers' 33.8 ps.
+set send_min 35
+set receive_hold 50
 
 # Port groups: ports, maximum and minimum delay of inputs, then of outputs.
 # Maximum delays leave a fifth of the period to the neighbour on each side.
@@ -41,7 +47,7 @@ set send_min 100
 #  axi         register slice of the interconnect on every channel
 #  irq         interrupt controller, which registers the level interrupts
 #  unit        another unit of this block, when a unit is built alone
-set min_in [expr {$send_min - $fast_tree_gain}]
+set min_in $send_min
 set min_out [expr {$fast_tree_gain - $receive_hold}]
 set port_groups [list \
   [list reset i_rst_n 500 $min_in 500 $min_out] \

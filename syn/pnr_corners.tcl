@@ -1,7 +1,8 @@
 # Slack of a routed unit at each corner
 #
-# Run with LAYOUT_RESULTS (the unit's results folder) and PLATFORM_DIR set, and
-# LAYER_PARASITICS_FILE where the flow had one. Prints one line per corner.
+# Run with LAYOUT_RESULTS (the unit's results folder), LAYOUT_SDC (the constraints
+# that the layout read) and PLATFORM_DIR set, and LAYER_PARASITICS_FILE where
+# the flow had one. Prints one line per corner and one on the port clock.
 
 set results $::env(LAYOUT_RESULTS)
 set lib_dir $::env(PLATFORM_DIR)/lib/NLDM
@@ -35,4 +36,54 @@ foreach corner {WC BC} {
   set setup [worst_slack -max -corner $corner]
   set hold [worst_slack -min -corner $corner]
   puts "pnr_corners: $corner setup $setup hold $hold"
+}
+
+# Return the text that a report prints
+proc report_text {args} {
+  sta::redirect_string_begin
+  {*}$args
+  return [sta::redirect_string_end]
+}
+
+# Check the premise of the minimum port delays against this unit's own tree:
+# the port clock launches inputs no later than the soonest arrival at the
+# registers at the fast corner, and captures outputs at least the credited
+# gain after the latest arrival there
+set handle [open $::env(LAYOUT_SDC)]
+set sdc_text [read $handle]
+close $handle
+if {![regexp {\nset fast_tree_gain ([0-9.]+)} $sdc_text -> credited_gain]} {
+  puts "pnr_corners: ports failed, no fast_tree_gain in $::env(LAYOUT_SDC)"
+  return
+}
+set arrivals [regexp -all -inline {\n\s*([0-9.]+)\s+([0-9.]+) latency} \
+  [report_text report_clock_latency -corner BC -clock core_clk -digits 1]]
+set soonest ""
+set latest ""
+foreach {match early late} $arrivals {
+  if {$soonest eq "" || $early < $soonest} {
+    set soonest $early
+  }
+  if {$latest eq "" || $late > $latest} {
+    set latest $late
+  }
+}
+set launch [report_text report_checks -path_delay min -corner BC -format full_clock_expanded \
+  -digits 1 -from [all_inputs -no_clocks] -to [all_registers -data_pins]]
+set capture [report_text report_checks -path_delay min -corner BC -format full_clock_expanded \
+  -digits 1 -from [all_registers -clock_pins] -to [all_outputs]]
+if {$soonest eq "" || ![regexp {([0-9.]+)\s+[0-9.]+\s+clock network delay \(ideal\)} $launch -> early] ||
+    ![regexp {([0-9.]+)\s+[0-9.]+\s+clock network delay \(ideal\)} $capture -> late]} {
+  puts "pnr_corners: ports failed, the port clock latency or the fast corner arrivals were not reported"
+  return
+}
+set gain [expr {$late - $latest}]
+set figures [format "port clock early %.1f late %.1f, fast corner arrivals %.1f to %.1f, gain %.1f credited %s" \
+  $early $late $soonest $latest $gain $credited_gain]
+if {$early > $soonest + 0.05} {
+  puts "pnr_corners: ports failed, inputs launched after the soonest fast corner arrival: $figures"
+} elseif {$gain < $credited_gain} {
+  puts "pnr_corners: ports failed, outputs captured less than the credited gain late: $figures"
+} else {
+  puts "pnr_corners: ports held: $figures"
 }
