@@ -94,7 +94,7 @@ fi
 # Setup and hold at each corner, timed again on the routed unit
 corners=""
 if [ -f "$results/6_final.odb" ]; then
-  corners=$(LAYOUT_RESULTS=$results PLATFORM_DIR=$platform LAYER_PARASITICS_FILE=$tools/pnr_load.tcl \
+  corners=$(LAYOUT_RESULTS=$results LAYOUT_SDC=$syn/pnp_top.sdc PLATFORM_DIR=$platform LAYER_PARASITICS_FILE=$tools/pnr_load.tcl \
     laypnr -exit "$syn/pnr_corners.tcl" 2>&1 | sed -n 's/^pnr_corners: //p')
 else
   fail "the routed database $results/6_final.odb is missing"
@@ -111,6 +111,9 @@ for corner in WC BC; do
   non_negative "$setup" || fail "setup slack $setup at corner $corner"
   non_negative "$hold" || fail "hold slack $hold at corner $corner"
 done
+ports=$(grep "^ports " <<<"$corners")
+echo "pnr_check: $unit: ${ports:-no port clock line}"
+[[ $ports == "ports held: "* ]] || fail "the port clock does not hold the premise of the minimum port delays"
 
 # Nets without a wire, then opens and dead ends by metal
 unrouted=""
