@@ -3,7 +3,7 @@
 DMA_TB_F := dv/dma/pnp_dma_tb.f
 DMA_BUILD := $(BUILD)/dma
 DMA_VL_TESTS := load linear store spad mixed stress fullbuf errors reset abort drop bandwidth \
-	short short_errors drop_at_issue burst_limit
+	short short_errors drop_at_issue burst_limit far
 
 .PHONY: dma-test dma-bw dma-verilate
 

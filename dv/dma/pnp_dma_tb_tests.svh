@@ -982,6 +982,106 @@ task automatic run_burst_limit(bit together);
   check_bursts(what, first);
 endtask
 
+// Box whose planes lie 2 to 4 GiB apart and whose first row lies 4 to 64 GiB
+// past the base, so that the plane and row steps and the first-row multiply
+// carry past address bit 31. Task k of a batch keeps to its own 128 GiB.
+task automatic make_far_box(output dma_task_t t, input task_kind_e kind, input bit fp16,
+                            input int k);
+  int pixel_bytes;
+  int row_words;
+  longint x_lo;
+  longint x_hi;
+  longint y;
+  longint unsigned row_addr;
+  t = '0;
+  t.kind = kind;
+  t.fp16 = fp16;
+  t.desc_idx = idx_t'(task_count);
+  t.slot = slot_e'(task_count % SLOTS);
+  t.desc_last = ($urandom_range(1) == 1);
+  task_count++;
+  pixel_bytes = fp16 ? 16 : 8;
+  t.cols = 16'($urandom_range(1, 40));
+  t.rows = 16'($urandom_range(1, 4));
+  t.planes = 11'($urandom_range(2, 3));
+  t.x0 = 17'($urandom_range(0, 4000));
+  t.y0 = 17'($urandom_range(1024, 4000));
+  t.img_w = 16'(t.x0 + t.cols);
+  t.img_h = 16'(t.y0 + t.rows);
+  if (kind != TASK_STORE) begin
+    // Start above or left of the image now and then, and clip the right and bottom
+    if ($urandom_range(3) == 0) begin
+      t.y0 = -17'sd1 - 17'($urandom_range(0, 1));
+      t.img_h = 16'($urandom_range(1, 3));
+    end
+    if ($urandom_range(3) == 0) begin
+      t.x0 = -17'sd1 - 17'($urandom_range(0, 1));
+      t.img_w = 16'($urandom_range(1, 30));
+    end
+    if ($urandom_range(1) == 0) begin
+      t.img_w = 16'(t.img_w - $urandom_range(0, 1));
+      t.img_h = 16'(t.img_h - $urandom_range(0, 1));
+      if (t.img_w == 0) t.img_w = 16'd1;
+      if (t.img_h == 0) t.img_h = 16'd1;
+    end
+  end
+  t.ext_row_pitch = 32'($urandom_range(1 << 24, 1 << 22));
+  t.ext_plane_pitch = 32'($urandom_range(32'hFFFF_FFFF, 32'h8000_0000));
+  t.ext_addr = addr_t'((longint'(k) << 37) + 64'hFFF0_0000 + $urandom_range(0, 1 << 20));
+
+  // Write only the bytes inside the image; every other byte reads as zero
+  if (kind != TASK_STORE) begin
+    x_lo = (longint'(t.x0) < 0) ? 0 : longint'(t.x0);
+    x_hi = (longint'(t.x0) + t.cols > t.img_w) ? longint'(t.img_w) : longint'(t.x0) + t.cols;
+    for (int p = 0; p < t.planes; p++) begin
+      for (int r = 0; r < t.rows; r++) begin
+        y = longint'(t.y0) + r;
+        if (y >= 0 && y < t.img_h && x_hi > x_lo) begin
+          row_addr = t.ext_addr + longint'(p) * t.ext_plane_pitch + y * t.ext_row_pitch;
+          fill_mem(row_addr + x_lo * pixel_bytes, (x_hi - x_lo) * pixel_bytes);
+        end
+      end
+    end
+  end
+  row_words = fp16 ? t.cols : (t.cols + 1) / 2;
+  t.sp.row_pitch = 16'(row_words + $urandom_range(0, 3));
+  t.sp.plane_pitch = 16'(t.rows * t.sp.row_pitch + $urandom_range(0, 5));
+  t.sp.base = next_spad(t.planes * t.sp.plane_pitch);
+  t.pad_value = 16'($urandom);
+  if (kind == TASK_STORE) begin
+    for (int w = 0; w < t.planes * t.sp.plane_pitch; w++) begin
+      spad[(t.sp.base+w)%SPAD_WORDS] = {$urandom, $urandom, $urandom, $urandom};
+    end
+  end
+endtask
+
+// Far boxes and a weight load across 4 GiB: data against the model, and
+// the read bursts against the burst rules
+task automatic run_far(string what);
+  dma_task_t t;
+  int first;
+  model_clear();
+  first = ar_addr_seen.size();
+  for (int k = 0; k < 3; k++) begin
+    make_far_box(t, TASK_LOAD_ACT, $urandom_range(1), k);
+    model_bursts(t);
+    issue(t);
+  end
+  make_linear(t, TASK_LOAD_WGT);
+  t.lin_words = 14'($urandom_range(17, 40));
+  t.ext_addr  = addr_t'((longint'(3) << 37) + 64'hFFFF_FE00 + $urandom_range(0, 511));
+  fill_mem(t.ext_addr, t.lin_words * 32);
+  model_bursts(t);
+  issue(t);
+  for (int k = 4; k < 7; k++) begin
+    make_far_box(t, TASK_STORE, $urandom_range(1), k);
+    issue(t);
+  end
+  wait_done(what);
+  model_check(what);
+  check_bursts(what, first);
+endtask
+
 // Test sequence
 initial begin
   int batches;
@@ -1121,6 +1221,10 @@ initial begin
       run_burst_limit(1'b0);
       run_burst_limit(1'b1);
       run_short("after the burst limit", 4);
+    end
+    "far": begin
+      memory_setup(30, 20, 20, 1'b1, 1'b1);
+      for (int b = 0; b < batches; b++) run_far($sformatf("far batch %0d", b));
     end
     "drop_at_issue": begin
       memory_setup(30, 30, 20, 1'b1, 1'b1);
