@@ -132,7 +132,8 @@ next while the current one runs. It works from the copy it fetched, so a
 change to a ring entry after its fetch has started has no effect. While
 CTRL.ENABLE is clear the block starts no new fetch. A descriptor that is
 already fetched, or whose fetch the block has begun, still runs, as does
-every descriptor that runs already.
+every descriptor that runs already. After the write that clears ENABLE, at
+most one fetch can still appear on the AR channel.
 
 A descriptor completes when every one of its stores has been acknowledged
 (the last B response, or the last scratchpad write for a store into the
@@ -168,11 +169,11 @@ APB registers
 -------------
 
 The APB4 slave answers every access with zero wait states, so
-``o_apb_pready`` is high in the access phase. A read returns the value that
-the register holds in the cycle of its setup phase. An update that takes
-effect at the end of that cycle is therefore seen only by the next read. A
-read of CYCLE_LO or MAC_BUSY_LO captures the upper half of the counter in
-that same cycle.
+``o_apb_pready`` is high in the access phase. A write takes effect at the end
+of its access phase. A read returns the value that the register holds in the
+cycle of its setup phase. An update that takes effect at the end of that
+cycle is therefore seen only by the next read. A read of CYCLE_LO or
+MAC_BUSY_LO captures the upper half of the counter in that same cycle.
 
 An access to an address not listed below completes with ``o_apb_pslverr``
 high, reads as zero and changes nothing. A write to a read-only register or
@@ -568,8 +569,8 @@ zero. The register header carries the same layout for software.
 With SRC_SPAD set, IN_ADDR[19:0] is the scratchpad byte address of the input
 tensor, and IN_ROW_PITCH and IN_PLANE_PITCH are scratchpad byte pitches. All
 three must be multiples of 16. DST_SPAD does the same for OUT_ADDR and the
-OUT pitches. Such a tensor has the memory layout of Activations (see
-Resident tensors).
+OUT pitches. Bits 39:20 of either address are ignored. Such a tensor has the
+memory layout of Activations (see Resident tensors).
 
 Derived sizes
 ~~~~~~~~~~~~~
@@ -593,7 +594,7 @@ modes with 16 x 1 tiles: direct 3x3, depthwise, 1x1 and matrix multiply. S is
    * - TW x TH
      - tile: 16 x 1 in direct, depthwise, 1x1 and matrix multiply; 2 x 2 in F(2x2); 3 x 3 in stride-2 F(2x2); 4 x 4 in F(4x4)
    * - TC, TR
-     - ceil(OUT_W/TW) tile columns, ceil(OUT_H/TH) tile rows; with pooling in a direct mode TR is 2*PH, the rows that pooling windows use
+     - ceil(OUT_W/TW) tile columns and ceil(OUT_H/TH) tile rows. With pooling TR is ceil(2*PH/TH), the tile rows that pooling windows use
    * - ST
      - strip width in tile columns: STRIP_TILES, or TC when STRIP_TILES is 0 or at least TC
    * - PW, PH
@@ -687,7 +688,9 @@ one pixel: 8 bytes in INT8, 16 bytes in FP16 (little-endian halves). Pixel
 (x, y) of channel block cb is at
 ``ADDR + cb*PLANE_PITCH + y*ROW_PITCH + x*pixel_bytes``, where ADDR and the
 pitches are the descriptor's IN, OUT or RES fields. The base and the pitches
-may have any byte alignment.
+may have any byte alignment. In memory any pitch is legal, 0 included, and
+in the scratchpad any multiple of 16, so rows and channel blocks may
+interleave or overlap. Pixel blocks of an output tensor must not share bytes.
 
 Reads are coarser than writes. A load task reads whole 32-byte beats, and it
 may read any beat from the one that holds the lowest byte the task needs to
@@ -871,9 +874,9 @@ next band computes.
 Tiles and bands
 ~~~~~~~~~~~~~~~
 
-The output is cut into tiles of TW x TH pixels and the tile rows into bands
-of BAND_ROWS tile rows (the last band may be shorter). Band b covers output
-rows from ``b*BAND_ROWS*TH``. Its input rows start at image row
+The output is cut into TC x TR tiles of TW x TH pixels, and the tile rows
+into bands of BAND_ROWS tile rows (the last band may be shorter). Band b
+covers output rows from ``b*BAND_ROWS*TH``. Its input rows start at image row
 ``b*BAND_ROWS*TH*S - P`` and its input columns at image column ``-P`` (see
 Column strips for a strip other than the first). The input band covers
 whole tiles, so partial right and bottom tiles are computed in full from
@@ -1551,6 +1554,14 @@ descriptor whose task or fetch it was.
      - SLVERR, DECERR on a descriptor fetch
    * - 7
      - invalid descriptor; ERR_CODE[15:8] gives the number of the first failed check (see Descriptor checks)
+
+A read error arrives with the last beat of its burst, and a write error
+with its B response. ERR_CODE, ERR_INDEX and ERR_ADDR hold it from the 5th
+cycle after the beat for a read and from the 6th cycle after the response for
+a write, or later while errors of other bursts wait ahead of it. The failing
+and younger descriptors can still present a new AR or AW in the first two
+cycles in which the error is held, and no new one after them. An ABORT that
+takes effect before the error is held leaves it unrecorded.
 
 When an error arrives, the block records it and stops the failing
 descriptor:
