@@ -19,6 +19,7 @@ module pnp_ktx_lane
   localparam int unsigned WIDE1_W = MAG_W + 27;
   localparam int unsigned WIDE2_W = MAG_W + 51;
   localparam int unsigned PRODUCT_W = QUOT_IN_W + 33;
+  localparam int unsigned ROUND_LOW_W = 13;
 
   // Biased exponent of quotient bit 24 with no, one or two factors of c6, before the row
   // scales and the normalization shift
@@ -94,19 +95,31 @@ module pnp_ktx_lane
   logic [QUOT_W-1:0] quot_sum_r;
   logic [QUOT_W-1:0] quot_carry_r;
   logic quot_in_r;
-  logic [QUOT_W-1:0] quot;
+  logic [QUOT_W:0] quot;
   logic quot_sticky_r;
   logic [EXP_W-1:0] quot_exp_r;
   logic quot_zero_r;
   logic quot_neg_r;
   special_t quot_special_r;
 
-  logic [23:0] mant;
-  logic round_bit;
-  logic sticky;
-  logic round_up;
-  logic [24:0] rounded;
-  logic [EXP_W-1:0] exponent;
+  logic [QUOT_W:0] quot_half_sum;
+  logic [QUOT_W:0] quot_half_carry;
+  logic [QUOT_W:0] high_up_sum;
+  logic [QUOT_W:0] high_up_carry;
+  logic [QUOT_W:0] high_up;
+  logic [QUOT_W:0] low_up_sum;
+  logic [QUOT_W:0] low_up_carry;
+  logic [QUOT_W:0] low_up;
+  logic high_round_up;
+  logic low_round_up;
+  logic high_overflow;
+  logic low_overflow;
+  logic [22:0] high_fraction;
+  logic [22:0] low_fraction;
+  logic [7:0] exp_plus1;
+  logic [7:0] exp_plus2;
+  logic [7:0] high_exponent;
+  logic [7:0] low_exponent;
   opnd_t value_nxt;
   opnd_t value_r;
 
@@ -364,38 +377,75 @@ module pnp_ktx_lane
   end
 
   // Stage 7, round to nearest even and pack
-  // Round inside the quotient's last add, where pnp_fp_norm would add a full normalize.
-  pnp_ktx_add #(
-      .WIDTH(QUOT_W)
+  // The quotient resolves beside its sums plus one unit at either mantissa position (4 with
+  // the top bit set, else 2), so rounding selects a sum instead of adding after the
+  // quotient's carry chain. The sums keep a carry bit, because the registered pair may
+  // overflow the quotient width.
+
+  // Fold the carry in and the rounding units into carry-save pairs
+  assign quot_half_sum = {1'b0, quot_sum_r ^ quot_carry_r};
+  assign quot_half_carry = {quot_sum_r & quot_carry_r, quot_in_r};
+  assign high_up_sum = {1'b0, quot_sum_r ^ quot_carry_r ^ QUOT_W'(4)};
+  assign high_up_carry = {
+    (quot_sum_r & quot_carry_r) | ((quot_sum_r | quot_carry_r) & QUOT_W'(4)), quot_in_r
+  };
+  assign low_up_sum = {1'b0, quot_sum_r ^ quot_carry_r ^ QUOT_W'(2)};
+  assign low_up_carry = {
+    (quot_sum_r & quot_carry_r) | ((quot_sum_r | quot_carry_r) & QUOT_W'(2)), quot_in_r
+  };
+
+  pnp_csel_add #(
+      .WIDTH(QUOT_W + 1),
+      .LOW_W(ROUND_LOW_W)
   ) u_quot (
-      .i_a    (quot_sum_r),
-      .i_b    (quot_carry_r),
-      .i_carry(quot_in_r),
-      .o_sum  (quot)
+      .i_clk(i_clk),
+      .i_a  (quot_half_sum),
+      .i_b  (quot_half_carry),
+      .o_sum(quot)
   );
 
-  pnp_ktx_add #(
-      .WIDTH(25)
-  ) u_round (
-      .i_a    ({1'b0, mant}),
-      .i_b    ('0),
-      .i_carry(round_up),
-      .o_sum  (rounded)
+  pnp_csel_add #(
+      .WIDTH(QUOT_W + 1),
+      .LOW_W(ROUND_LOW_W)
+  ) u_high_up (
+      .i_clk(i_clk),
+      .i_a  (high_up_sum),
+      .i_b  (high_up_carry),
+      .o_sum(high_up)
   );
 
+  pnp_csel_add #(
+      .WIDTH(QUOT_W + 1),
+      .LOW_W(ROUND_LOW_W)
+  ) u_low_up (
+      .i_clk(i_clk),
+      .i_a  (low_up_sum),
+      .i_b  (low_up_carry),
+      .o_sum(low_up)
+  );
+
+  // Decide the rounding for both alignments
+  // A carry out of the mantissa leaves a zero fraction in the incremented sum, and the
+  // exponent takes one more. With the top bit set, that carry is the change of bit QUOT_W.
+  assign high_round_up = quot[1] && (quot[0] || quot_sticky_r || quot[2]);
+  assign low_round_up = quot[0] && (quot_sticky_r || quot[1]);
+  assign high_overflow = high_round_up && (high_up[QUOT_W] ^ quot[QUOT_W]);
+  assign low_overflow = low_round_up && low_up[QUOT_W-1];
+  assign high_fraction = high_round_up ? high_up[QUOT_W-2-:23] : quot[QUOT_W-2-:23];
+  assign low_fraction = low_round_up ? low_up[QUOT_W-3-:23] : quot[QUOT_W-3-:23];
+
+  assign exp_plus1 = quot_exp_r[7:0] + 8'd1;
+  assign exp_plus2 = quot_exp_r[7:0] + 8'd2;
+  assign high_exponent = high_overflow ? exp_plus2 : exp_plus1;
+  assign low_exponent = low_overflow ? exp_plus1 : quot_exp_r[7:0];
+
+  // Select by the top bit and pack
   always_comb begin
     if (quot[QUOT_W-1]) begin
-      mant = quot[QUOT_W-1-:24];
-      round_bit = quot[1];
-      sticky = quot[0] | quot_sticky_r;
+      value_nxt = {quot_neg_r, high_exponent, high_fraction};
     end else begin
-      mant = quot[QUOT_W-2-:24];
-      round_bit = quot[0];
-      sticky = quot_sticky_r;
+      value_nxt = {quot_neg_r, low_exponent, low_fraction};
     end
-    round_up  = round_bit && (sticky || mant[0]);
-    exponent  = quot_exp_r + EXP_W'(quot[QUOT_W-1]) + EXP_W'(rounded[24]);
-    value_nxt = {quot_neg_r, exponent[7:0], rounded[24] ? 23'd0 : rounded[22:0]};
     if (i_zero) begin
       value_nxt = '0;
     end else if (quot_special_r.nan) begin
@@ -420,6 +470,69 @@ module pnp_ktx_lane
   // Bits below the quotient and the rounding, and the exponent's guard bit, are not needed
   logic unused_bits;
   assign unused_bits = ^{wide1[MAG_W-3:0], wide2[WIDE2_W-QUOT_IN_W-1:0], product_sum[PRODUCT_W-1:59],
-                         product_carry[PRODUCT_W-1:59], low_unused, rounded[23], exponent[EXP_W-1]};
+                         product_carry[PRODUCT_W-1:59], low_unused, quot_exp_r[EXP_W-1],
+                         high_up[QUOT_W-1], high_up[1:0], low_up[QUOT_W], low_up[QUOT_W-2], low_up[0]};
+
+`ifndef SYNTHESIS
+  // Round and pack in series, as two adds after the quotient
+  function automatic opnd_t value_expected(
+      input logic [QUOT_W-1:0] quot_sum, input logic [QUOT_W-1:0] quot_carry, input logic quot_in,
+      input logic quot_sticky, input logic [EXP_W-1:0] quot_exp, input logic quot_zero,
+      input logic quot_neg, input special_t quot_special, input logic zero);
+    logic [QUOT_W-1:0] quotient;
+    logic [23:0] mant;
+    logic round_bit;
+    logic sticky;
+    // verilator lint_off UNUSEDSIGNAL
+    // The packing drops the hidden bit and the exponent's guard bit
+    logic [24:0] rounded;
+    logic [EXP_W-1:0] exponent;
+    // verilator lint_on UNUSEDSIGNAL
+    quotient = quot_sum + quot_carry + QUOT_W'(quot_in);
+    if (quotient[QUOT_W-1]) begin
+      mant = quotient[QUOT_W-1-:24];
+      round_bit = quotient[1];
+      sticky = quotient[0] | quot_sticky;
+    end else begin
+      mant = quotient[QUOT_W-2-:24];
+      round_bit = quotient[0];
+      sticky = quot_sticky;
+    end
+    rounded  = {1'b0, mant} + 25'(round_bit && (sticky || mant[0]));
+    exponent = quot_exp + EXP_W'(quotient[QUOT_W-1]) + EXP_W'(rounded[24]);
+    if (zero) return '0;
+    if (quot_special.nan) return 32'h7FC0_0000;
+    if (quot_special.infinite) return {quot_special.inf_neg, 31'h7F80_0000};
+    if (quot_special.all_zero) return {quot_special.zero_neg, 31'd0};
+    if (quot_zero) return '0;
+    return {quot_neg, exponent[7:0], rounded[24] ? 23'd0 : rounded[22:0]};
+  endfunction
+
+  a_value_rounding :
+  assert property (@(posedge i_clk) !$isunknown(
+      {
+        quot_sum_r,
+        quot_carry_r,
+        quot_in_r,
+        quot_sticky_r,
+        quot_exp_r,
+        quot_zero_r,
+        quot_neg_r,
+        quot_special_r,
+        i_zero
+      }
+  ) |-> value_nxt == value_expected(
+      quot_sum_r,
+      quot_carry_r,
+      quot_in_r,
+      quot_sticky_r,
+      quot_exp_r,
+      quot_zero_r,
+      quot_neg_r,
+      quot_special_r,
+      i_zero
+  ))
+  else $error("pnp_ktx_lane: rounded value differs from the rounding in series");
+`endif
 
 endmodule
