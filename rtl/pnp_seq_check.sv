@@ -163,6 +163,10 @@ module pnp_seq_check
   logic [EXT_W-1:0] out_off;
   logic [EXT_W-1:0] src_last;
   logic [EXT_W-1:0] dst_last;
+  logic src_beyond_r;
+  logic dst_beyond_r;
+  logic src_past;
+  logic dst_past;
   spans_t spans;
   spans_t spans_r;
   logic fit_fail;
@@ -560,6 +564,11 @@ module pnp_seq_check
   assign dst_last_c = EXT_W'(desc_r.out_addr[19:0]) + EXT_W'(prod_r[P_DST_PLANES]) +
       EXT_W'(prod_r[P_DST_ROWS]) + (EXT_W'(dst_words) << 4) - EXT_W'(1);
 
+  // A pitch product of 2^32 bytes or more alone runs past the scratchpad. It is
+  // flagged apart from the sums, which would wrap in EXT_W bits.
+  assign src_past = src_beyond_r || (src_last >= EXT_W'(SPAD_TOP * 16));
+  assign dst_past = dst_beyond_r || (dst_last >= EXT_W'(SPAD_TOP * 16));
+
   function automatic span_t make_span(input logic used, input spad_addr_t base,
                                       input logic [EXT_W-1:0] off);
     span_t s;
@@ -584,10 +593,10 @@ module pnp_seq_check
     spans[5] = make_span(1'b1, desc_r.out_base[1], out_off);
     spans[6].used = desc_r.src_spad;
     spans[6].lo = desc_r.in_addr[19:4];
-    spans[6].hi = (src_last >= EXT_W'(SPAD_TOP * 16)) ? '1 : src_last[19:4];
+    spans[6].hi = src_past ? '1 : src_last[19:4];
     spans[7].used = desc_r.dst_spad;
     spans[7].lo = desc_r.out_addr[19:4];
-    spans[7].hi = (dst_last >= EXT_W'(SPAD_TOP * 16)) ? '1 : dst_last[19:4];
+    spans[7].hi = dst_past ? '1 : dst_last[19:4];
   end
 
   // Extents, then spans and fits, each a stage of their own for timing
@@ -598,16 +607,22 @@ module pnp_seq_check
       out_off <= '0;
       src_last <= '0;
       dst_last <= '0;
+      src_beyond_r <= 1'b0;
+      dst_beyond_r <= 1'b0;
       spans_r <= '0;
       fit_fail_r <= 1'b0;
       group_fail_r <= 1'b0;
       pitch_fail_r <= 1'b0;
     end else if (state_r == CK_EXT) begin
-      in_off   <= in_off_c;
-      res_off  <= res_off_c;
-      out_off  <= out_off_c;
+      in_off <= in_off_c;
+      res_off <= res_off_c;
+      out_off <= out_off_c;
       src_last <= src_last_c;
       dst_last <= dst_last_c;
+      src_beyond_r <= (prod_r[P_SRC_PLANES][PROD_W-1:32] != 0) ||
+          (prod_r[P_SRC_ROWS][PROD_W-1:32] != 0);
+      dst_beyond_r <= (prod_r[P_DST_PLANES][PROD_W-1:32] != 0) ||
+          (prod_r[P_DST_ROWS][PROD_W-1:32] != 0);
     end else if (state_r == CK_SPAN) begin
       spans_r <= spans;
       fit_fail_r <= fit_fail;
@@ -622,8 +637,7 @@ module pnp_seq_check
         runs_past(desc_r.out_base[0], out_off) || runs_past(desc_r.out_base[1], out_off) ||
         (desc_r.post.res_en &&
          (runs_past(desc_r.res_base[0], res_off) || runs_past(desc_r.res_base[1], res_off))) ||
-        (desc_r.src_spad && (src_last >= EXT_W'(SPAD_TOP * 16))) ||
-        (desc_r.dst_spad && (dst_last >= EXT_W'(SPAD_TOP * 16)));
+        (desc_r.src_spad && src_past) || (desc_r.dst_spad && dst_past);
     overlap_fail = 1'b0;
     for (int a = 0; a < 6; a++) begin
       for (int b = a + 1; b < SPANS; b++) begin
@@ -722,10 +736,10 @@ module pnp_seq_check
       cfg_r.group_wgt_bytes <= 32'(prod_r[P_GROUP_WORDS] << 5);
       cfg_r.chunk_wgt_bytes <= 32'(prod_r[P_CHUNK_WGT] << 5);
       cfg_r.ob_wgt_bytes <= 32'(prod_r[P_OB_WORDS] << 5);
-      cfg_r.group_in_stride <= 32'(prod_r[P_IN_STRIDE]);
-      cfg_r.group_res_stride <= 32'(prod_r[P_RES_STRIDE]);
-      cfg_r.group_out_stride <= 32'(prod_r[P_OUT_STRIDE]);
-      cfg_r.chunk_in_stride <= 32'(prod_r[P_IN_STRIDE]);
+      cfg_r.group_in_stride <= addr_t'(prod_r[P_IN_STRIDE]);
+      cfg_r.group_res_stride <= addr_t'(prod_r[P_RES_STRIDE]);
+      cfg_r.group_out_stride <= addr_t'(prod_r[P_OUT_STRIDE]);
+      cfg_r.chunk_in_stride <= addr_t'(prod_r[P_IN_STRIDE]);
       cfg_r.keep <= desc_r.keep;
       cfg_r.chunk_max <= BLK_W'(chunk_blocks_r);
       cfg_r.chunk_big <= chunk_big_r;

@@ -200,8 +200,8 @@ module pnp_seq_tiler
   // after a group starts.
   assign group_addr = {grp_res_addr_r, grp_in_addr_r, grp_par_addr_r, grp_wgt_addr_r};
   assign group_step = {
-    addr_t'(cfg_r.group_res_stride),
-    addr_t'(cfg_r.group_in_stride),
+    cfg_r.group_res_stride,
+    cfg_r.group_in_stride,
     addr_t'(cfg_r.blocks) * addr_t'(LANES * 16),
     addr_t'(cfg_r.group_wgt_bytes)
   };
@@ -473,7 +473,7 @@ module pnp_seq_tiler
             nib_r <= cfg_r.chunk_max;
             chunk_small_r <= 1'b0;
             chunk_wgt_small_r <= addr_t'(cfg_r.chunk_wgt_bytes) - (addr_t'(cfg_r.pair_words) << 5);
-            chunk_in_small_r <= addr_t'(cfg_r.chunk_in_stride) -
+            chunk_in_small_r <= cfg_r.chunk_in_stride -
                 (addr_t'(desc_r.in_plane_pitch) << cfg_r.sparse);
             chunk_plane_small_r <= cfg_r.chunk_plane_stride - (desc_r.in_pp << cfg_r.sparse);
             big_left_r <= cfg_r.chunk_big;
@@ -512,7 +512,7 @@ module pnp_seq_tiler
               chunk_wgt_addr_r <= chunk_wgt_addr_r +
                   (chunk_small ? chunk_wgt_small_r : addr_t'(cfg_r.chunk_wgt_bytes));
               chunk_in_addr_r <= chunk_in_addr_r +
-                  (chunk_small ? chunk_in_small_r : addr_t'(cfg_r.chunk_in_stride));
+                  (chunk_small ? chunk_in_small_r : cfg_r.chunk_in_stride);
               chunk_plane_r <= chunk_plane_r +
                   (chunk_small ? chunk_plane_small_r : cfg_r.chunk_plane_stride);
               state_r <= T_SWGT;
@@ -571,7 +571,7 @@ module pnp_seq_tiler
               grp_par_addr_r <= next_par_addr;
               grp_in_addr_r <= next_in_addr;
               grp_res_addr_r <= next_res_addr;
-              grp_out_addr_r <= grp_out_addr_r + addr_t'(cfg_r.group_out_stride);
+              grp_out_addr_r <= grp_out_addr_r + cfg_r.group_out_stride;
               state_r <= T_GROUP;
             end
           end
@@ -721,7 +721,7 @@ module pnp_seq_tiler
                    state_r == T_STASK |->
                    chunk_wgt_small_r == addr_t'(cfg_r.chunk_wgt_bytes) -
                    (addr_t'(cfg_r.pair_words) << 5) &&
-                   chunk_in_small_r == addr_t'(cfg_r.chunk_in_stride) -
+                   chunk_in_small_r == cfg_r.chunk_in_stride -
                    (addr_t'(desc_r.in_plane_pitch) << cfg_r.sparse) &&
                    chunk_plane_small_r == spad_addr_t'(cfg_r.chunk_plane_stride -
                    (desc_r.in_pp << cfg_r.sparse)));
@@ -783,8 +783,8 @@ module pnp_seq_tiler
                    (state_r inside {T_WGT, T_PAR, T_IN, T_RES, T_STORE}) |->
                    (next_wgt_addr == grp_wgt_addr_r + addr_t'(cfg_r.group_wgt_bytes)) &&
                    (next_par_addr == grp_par_addr_r + addr_t'(cfg_r.blocks) * addr_t'(LANES * 16)) &&
-                   (next_in_addr == grp_in_addr_r + addr_t'(cfg_r.group_in_stride)) &&
-                   (next_res_addr == grp_res_addr_r + addr_t'(cfg_r.group_res_stride)));
+                   (next_in_addr == grp_in_addr_r + cfg_r.group_in_stride) &&
+                   (next_res_addr == grp_res_addr_r + cfg_r.group_res_stride));
 
   // Check the parameter address of each streaming output block
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

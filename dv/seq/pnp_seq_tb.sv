@@ -75,6 +75,10 @@ module pnp_seq_tb;
   // Random layers that include SPARSE, and sparse layers to drop, abort and reset
   int random_sparse;
 
+  // Plane pitch of the tensors in memory. With +big_pitch it is just over 2^31 bytes, so
+  // two blocks of a weight group or chunk span more than 4 GiB.
+  logic [31:0] plane_bytes;
+
 
   // Device ports
   logic desc_valid;
@@ -394,10 +398,10 @@ module pnp_seq_tb;
     d.post.zp_in = 8'sd3;
     d.in_addr = IN_ADDR;
     d.in_row_pitch = ROW_BYTES;
-    d.in_plane_pitch = PLANE_BYTES;
+    d.in_plane_pitch = plane_bytes;
     d.out_addr = OUT_ADDR;
     d.out_row_pitch = ROW_BYTES;
-    d.out_plane_pitch = PLANE_BYTES;
+    d.out_plane_pitch = plane_bytes;
     d.res_addr = RES_ADDR;
 
     // Resident tensors, one pixel block row per 16-byte multiple
@@ -412,7 +416,7 @@ module pnp_seq_tb;
       d.out_plane_pitch = d.out_row_pitch * (sh.pool ? g.ph : g.out_h);
     end
     d.res_row_pitch = ROW_BYTES;
-    d.res_plane_pitch = PLANE_BYTES;
+    d.res_plane_pitch = plane_bytes;
     d.wgt_addr = WGT_ADDR;
     d.par_addr = PAR_ADDR;
     in_planes = in_planes_of(sh, runs_stream(sh));
@@ -884,6 +888,8 @@ module pnp_seq_tb;
     cb0 = int'((t.ext_addr - desc_tab[t.desc_idx].out_addr) / desc_tab[t.desc_idx].out_plane_pitch);
     if (last_stores.exists(t.desc_idx)) fail("store after the last store of its layer");
     if (t.desc_last) last_stores[t.desc_idx] = 1;
+    if ((t.ext_addr - desc_tab[t.desc_idx].out_addr) % desc_tab[t.desc_idx].out_plane_pitch != 0)
+      fail("store off a plane");
     if (t.spad_ext != sh.dst_spad || t.fp16 != sh.fp16) fail("store flags");
     if (t.img_w != w || t.img_h != h) fail("store image size");
     if (t.sp.base != desc_tab[t.desc_idx].out_base[t.slot==SLOT_OUT1]) fail("store region");
@@ -1324,6 +1330,7 @@ module pnp_seq_tb;
             fail("input band planes");
           if (runs_stream(sh) && !keeps_input(sh, d) && t.planes > sh.blocks)
             fail("input chunk planes");
+          if ((t.ext_addr - d.in_addr) % d.in_plane_pitch != 0) fail("input load off a plane");
           in_loads[t.desc_idx]++;
           in_blocks[t.desc_idx] += longint'(t.planes) * t.rows * t.cols;
         end else begin
@@ -1331,6 +1338,7 @@ module pnp_seq_tb;
           if (t.img_w != g.out_w || t.img_h != g.out_h) fail("residual image size");
           if (t.y0 % (g.th * sh.band_rows) != 0) fail("residual band start");
           if (t.sp.base != d.res_base[half]) fail("residual region");
+          if ((t.ext_addr - d.res_addr) % d.res_plane_pitch != 0) fail("residual load off a plane");
         end
       end
     endcase
@@ -1350,7 +1358,7 @@ module pnp_seq_tb;
     if (par_load[j.par_half].ext_addr + j.par_word * 32 != PAR_ADDR + ob * 128 ||
         j.par_word + 4 > par_load[j.par_half].lin_words)
       fail("job parameter records");
-    if (sh.res && (res_load[j.res_half].ext_addr - RES_ADDR) / PLANE_BYTES + j.res_plane != ob)
+    if (sh.res && (res_load[j.res_half].ext_addr - RES_ADDR) / d.res_plane_pitch + j.res_plane != ob)
       fail("job residual plane");
   endtask
 
@@ -2056,7 +2064,7 @@ module pnp_seq_tb;
     desc_t d;
     int want;
     base_shape = mk(MODE_DIRECT, 8, 4, 8, 8, 1, 0, 2, 1);
-    for (int n = 1; n <= 21; n++) begin
+    for (int n = 1; n <= 23; n++) begin
       shape_t sh;
       sh = base_shape;
       unique case (n)
@@ -2123,14 +2131,28 @@ module pnp_seq_tb;
           sh.res = 1;
           sh.region_start = 65536 - region_words(sh) + 1;
         end
+        // Scratchpad source and destination tensors of 17 blocks whose plane pitch of
+        // 2^30 bytes puts their last plane 2^34 bytes past the start
+        22: begin
+          sh.in_c = 136;
+          sh.src_spad = 1;
+          sh.spad_bytes = 32'hF_0000;
+        end
+        23: begin
+          sh.out_c = 136;
+          sh.dst_spad = 1;
+          sh.spad_bytes = 32'hF_0000;
+        end
         default: ;
       endcase
       d = desc_of(sh, sh.region_start);
+      if (n == 22) d.in_plane_pitch = 32'h4000_0000;
+      if (n == 23) d.out_plane_pitch = 32'h4000_0000;
       if (n == 10) d.in_base[0] = 16'hFFF0;
       if (n == 11) d.out_base[0] = d.in_base[1];
       if (n == 13) d.in_rp = 1;
       unique case (n)
-        15, 16, 21: want = int'(INV_REGION_FIT);
+        15, 16, 21, 22, 23: want = int'(INV_REGION_FIT);
         17: want = int'(INV_GROUP_FIT);
         18: want = int'(INV_STRIDE_MODE);
         19, 20: want = int'(INV_POOL);
@@ -2778,6 +2800,7 @@ module pnp_seq_tb;
     keep_room = $test$plusargs("keep");
     random_s2 = $test$plusargs("s2w");
     random_sparse = $test$plusargs("sparse");
+    plane_bytes = $test$plusargs("big_pitch") ? 32'h8000_0100 : PLANE_BYTES;
     if (!$value$plusargs("test=%s", name)) name = "shapes";
     rst_n = 1'b0;
     abort = 1'b0;
