@@ -158,9 +158,11 @@ class Case:
         self.axi = [int(v) for v in axi]
 
     # Tensor placement in memory
-    def place_tensor(self, blocks, height, width, high=False, page=False, pixel_bytes=8):
+    def place_tensor(self, blocks, height, width, high=False, page=False, pixel_bytes=8, fixed=None):
         allocator = self.high if high else self.low
         row_bytes = width * pixel_bytes
+        if fixed is not None:
+            return self.place_fixed(blocks, height, row_bytes, fixed)
         row_pitch = row_bytes + int(self.rng.choice([0, 3, 8, 24, 37]))
         plane_pitch = height * row_pitch + int(self.rng.choice([0, 5, 64, 131]))
         size = (blocks - 1) * plane_pitch + (height - 1) * row_pitch + row_bytes
@@ -178,6 +180,22 @@ class Case:
             addr = allocator.take(size)
         self.fill_garbage(addr, size)
         return addr, row_pitch, plane_pitch
+
+    def place_fixed(self, blocks, height, row_bytes, fixed):
+        """A tensor at the address and pitches that a case gives, with random bytes over each of its rows only."""
+        addr, row_pitch, plane_pitch = (int(value, 0) if isinstance(value, str) else int(value) for value in fixed)
+        if not (0 <= row_pitch < 1 << 32 and 0 <= plane_pitch < 1 << 32):
+            raise CaseError("a placed tensor needs 32-bit pitches")
+        rows = list(memimage.tensor_rows(addr, row_pitch, plane_pitch, blocks, height, row_bytes, 1))
+        if addr < 0 or max(start + count for start, count in rows) > 1 << 40:
+            raise CaseError("a placed tensor must lie within the 40-bit address space")
+        for start, count in rows:
+            self.fill_garbage(start, count)
+        return addr, row_pitch, plane_pitch
+
+    def placement(self, item, tensor):
+        """The fixed [address, row pitch, plane pitch] of a tensor from the layer's place key, or None."""
+        return item.get("place", {}).get(tensor)
 
     def fill_garbage(self, addr, size):
         first = addr // 32 * 32
@@ -321,6 +339,10 @@ class Case:
         )
 
     def build_layers(self):
+        # Random bytes where a case wants memory distinct from every tensor
+        for addr, size in self.data.get("random_fill", []):
+            self.fill_garbage(int(addr, 0) if isinstance(addr, str) else int(addr), int(size))
+
         specs = []
         chain_rate = float(self.data.get("random_chain_rate", 0.0))
         for _ in range(int(self.data.get("random_layers", 0))):
@@ -393,7 +415,12 @@ class Case:
                 x = rng.integers(low, high_value + 1, size=(desc.ib * 8, in_h, in_w)).astype(np.int64)
                 x[desc.in_c :] = rng.integers(-128, 128, size=x[desc.in_c :].shape)
             addr, row_pitch, plane_pitch = self.place_tensor(
-                desc.ib, in_h, in_w, high=high and number % 2 == 0, pixel_bytes=desc.pixel_bytes
+                desc.ib,
+                in_h,
+                in_w,
+                high=high and number % 2 == 0,
+                pixel_bytes=desc.pixel_bytes,
+                fixed=self.placement(item, "in"),
             )
             desc.in_addr, desc.in_row_pitch, desc.in_plane_pitch = addr, row_pitch, plane_pitch
             memimage.write_tensor(self.memory, addr, row_pitch, plane_pitch, x)
@@ -432,7 +459,9 @@ class Case:
         res = None
         if desc.res:
             res = rng.integers(-128, 128, size=(desc.ob * 8, desc.out_h, desc.out_w)).astype(np.int64)
-            addr, row_pitch, plane_pitch = self.place_tensor(desc.ob, desc.out_h, desc.out_w)
+            addr, row_pitch, plane_pitch = self.place_tensor(
+                desc.ob, desc.out_h, desc.out_w, fixed=self.placement(item, "res")
+            )
             desc.res_addr, desc.res_row_pitch, desc.res_plane_pitch = addr, row_pitch, plane_pitch
             memimage.write_tensor(self.memory, addr, row_pitch, plane_pitch, res)
             desc.res_mult = int(rng.integers(1 << 19, 1 << 21)) * int(rng.choice([-1, 1]))
@@ -455,7 +484,12 @@ class Case:
         else:
             page = bool(item.get("out_in_page", False))
             addr, row_pitch, plane_pitch = self.place_tensor(
-                desc.ob, desc.final_h, desc.final_w, high=high and number % 2 == 1, page=page
+                desc.ob,
+                desc.final_h,
+                desc.final_w,
+                high=high and number % 2 == 1,
+                page=page,
+                fixed=self.placement(item, "out"),
             )
             desc.out_addr, desc.out_row_pitch, desc.out_plane_pitch = addr, row_pitch, plane_pitch
 
@@ -626,7 +660,9 @@ class Case:
         if desc.res:
             res = self.fp16_values((desc.ob * lanes, desc.out_h, desc.out_w), float(item["fp_residual"]), item, "res")
             res = self.apply_sets(item, "res", res)
-            addr, row_pitch, plane_pitch = self.place_tensor(desc.ob, desc.out_h, desc.out_w, pixel_bytes=16)
+            addr, row_pitch, plane_pitch = self.place_tensor(
+                desc.ob, desc.out_h, desc.out_w, pixel_bytes=16, fixed=self.placement(item, "res")
+            )
             desc.res_addr, desc.res_row_pitch, desc.res_plane_pitch = addr, row_pitch, plane_pitch
             memimage.write_tensor(self.memory, addr, row_pitch, plane_pitch, res)
         desc.fp_leaky = fp32_bits(item["fp_leaky"])
@@ -643,7 +679,12 @@ class Case:
             desc.dst_spad = 1
         else:
             addr, row_pitch, plane_pitch = self.place_tensor(
-                desc.ob, desc.final_h, desc.final_w, high=high and number % 2 == 1, pixel_bytes=16
+                desc.ob,
+                desc.final_h,
+                desc.final_w,
+                high=high and number % 2 == 1,
+                pixel_bytes=16,
+                fixed=self.placement(item, "out"),
             )
             desc.out_addr, desc.out_row_pitch, desc.out_plane_pitch = addr, row_pitch, plane_pitch
         return self.finish_layer(item, number, desc, x, raw, params, res)
