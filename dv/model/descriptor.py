@@ -235,10 +235,9 @@ class Descriptor:
 
     @property
     def tr(self):
-        rows = ceil_div(self.out_h, self.tile[1])
-        if self.pool and self.row_tile_mode:
-            rows += rows % 2
-        return rows
+        if self.pooled:
+            return ceil_div(2 * self.final_h, self.tile[1])
+        return ceil_div(self.out_h, self.tile[1])
 
     @property
     def effective_w(self):
