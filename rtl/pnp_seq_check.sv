@@ -158,6 +158,11 @@ module pnp_seq_check
   logic [EXT_W-1:0] out_off_c;
   logic [EXT_W-1:0] src_last_c;
   logic [EXT_W-1:0] dst_last_c;
+  logic [1:0][EXT_W-1:0] in_off_save;
+  logic [1:0][EXT_W-1:0] res_off_save;
+  logic [1:0][EXT_W-1:0] out_off_save;
+  logic [1:0][EXT_W-1:0] src_last_save;
+  logic [1:0][EXT_W-1:0] dst_last_save;
   logic [EXT_W-1:0] in_off;
   logic [EXT_W-1:0] res_off;
   logic [EXT_W-1:0] out_off;
@@ -549,20 +554,104 @@ module pnp_seq_check
   assign batch_step = (stc_r > 18'(BATCH_MAX)) ? 8'd0 :
       ((direct_r && (desc_r.post.pool != POOL_NONE)) ? 8'(stc_r << 1) : 8'(stc_r));
 
+  // Reduce three addends to a sum and a carry word
+  function automatic logic [1:0][EXT_W-1:0] carry_save(
+      input logic [EXT_W-1:0] a, input logic [EXT_W-1:0] b, input logic [EXT_W-1:0] c);
+    return {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
+  endfunction
+
+  // Add one more addend to a sum and carry pair
+  function automatic logic [1:0][EXT_W-1:0] carry_save_more(input logic [1:0][EXT_W-1:0] pair,
+                                                            input logic [EXT_W-1:0] c);
+    return carry_save(pair[0], pair[1], c);
+  endfunction
+
   // Region extents, as offsets of the last word from the base
-  assign in_off_c = EXT_W'(prod_r[P_IN_PLANES]) + EXT_W'(prod_r[P_IN_ROWS]) + EXT_W'(in_wpr_r) -
-      EXT_W'(1);
-  assign res_off_c = EXT_W'(prod_r[P_RES_PLANES]) + EXT_W'(prod_r[P_RES_ROWS]) +
-      EXT_W'(res_wpr_r) - EXT_W'(1);
-  assign out_off_c = EXT_W'(prod_r[P_OUT_PLANES]) + EXT_W'(prod_r[P_OUT_ROWS]) +
-      EXT_W'(out_wpr_r) - EXT_W'(1);
+  // Each extent is reduced to two words and added by carry select. Added as
+  // written, synthesis built these sums as ripple chains that missed the clock
+  // in the timing of the whole design.
+  assign in_off_save = carry_save_more(
+      carry_save(EXT_W'(prod_r[P_IN_PLANES]), EXT_W'(prod_r[P_IN_ROWS]), EXT_W'(in_wpr_r)), '1
+  );
+  assign res_off_save = carry_save_more(
+      carry_save(EXT_W'(prod_r[P_RES_PLANES]), EXT_W'(prod_r[P_RES_ROWS]), EXT_W'(res_wpr_r)), '1
+  );
+  assign out_off_save = carry_save_more(
+      carry_save(EXT_W'(prod_r[P_OUT_PLANES]), EXT_W'(prod_r[P_OUT_ROWS]), EXT_W'(out_wpr_r)), '1
+  );
 
   // Last bytes of the resident tensors; the store writes whole words
   assign dst_words = desc_r.fp16 ? dst_w_r : (dst_w_r + 18'd1) >> 1;
-  assign src_last_c = EXT_W'(desc_r.in_addr[19:0]) + EXT_W'(prod_r[P_SRC_PLANES]) +
-      EXT_W'(prod_r[P_SRC_ROWS]) + (EXT_W'(desc_r.in_w) << (desc_r.fp16 ? 4 : 3)) - EXT_W'(1);
-  assign dst_last_c = EXT_W'(desc_r.out_addr[19:0]) + EXT_W'(prod_r[P_DST_PLANES]) +
-      EXT_W'(prod_r[P_DST_ROWS]) + (EXT_W'(dst_words) << 4) - EXT_W'(1);
+  assign src_last_save = carry_save_more(
+      carry_save_more(
+          carry_save(
+              EXT_W'(desc_r.in_addr[19:0]), EXT_W'(prod_r[P_SRC_PLANES]), EXT_W'(prod_r[P_SRC_ROWS])
+          ),
+          EXT_W'(desc_r.in_w) << (desc_r.fp16 ? 4 : 3)
+      ),
+      '1
+  );
+  assign dst_last_save = carry_save_more(
+      carry_save_more(
+          carry_save(
+              EXT_W'(desc_r.out_addr[19:0]),
+              EXT_W'(prod_r[P_DST_PLANES]),
+              EXT_W'(prod_r[P_DST_ROWS])
+          ),
+          EXT_W'(dst_words) << 4
+      ),
+      '1
+  );
+
+  pnp_csel_add #(
+      .WIDTH(EXT_W),
+      .LOW_W(EXT_W / 2)
+  ) u_in_off (
+      .i_clk(i_clk),
+      .i_a  (in_off_save[0]),
+      .i_b  (in_off_save[1]),
+      .o_sum(in_off_c)
+  );
+
+  pnp_csel_add #(
+      .WIDTH(EXT_W),
+      .LOW_W(EXT_W / 2)
+  ) u_res_off (
+      .i_clk(i_clk),
+      .i_a  (res_off_save[0]),
+      .i_b  (res_off_save[1]),
+      .o_sum(res_off_c)
+  );
+
+  pnp_csel_add #(
+      .WIDTH(EXT_W),
+      .LOW_W(EXT_W / 2)
+  ) u_out_off (
+      .i_clk(i_clk),
+      .i_a  (out_off_save[0]),
+      .i_b  (out_off_save[1]),
+      .o_sum(out_off_c)
+  );
+
+  pnp_csel_add #(
+      .WIDTH(EXT_W),
+      .LOW_W(EXT_W / 2)
+  ) u_src_last (
+      .i_clk(i_clk),
+      .i_a  (src_last_save[0]),
+      .i_b  (src_last_save[1]),
+      .o_sum(src_last_c)
+  );
+
+  pnp_csel_add #(
+      .WIDTH(EXT_W),
+      .LOW_W(EXT_W / 2)
+  ) u_dst_last (
+      .i_clk(i_clk),
+      .i_a  (dst_last_save[0]),
+      .i_b  (dst_last_save[1]),
+      .o_sum(dst_last_c)
+  );
 
   // A pitch product of 2^32 bytes or more alone runs past the scratchpad. It is
   // flagged apart from the sums, which would wrap in EXT_W bits.
@@ -769,5 +858,20 @@ module pnp_seq_check
   // Divisions start at step zero
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
                    (state_r inside {CK_SIZE, CK_TILE, CK_MUL}) |-> (div_cnt_r == '0));
+
+  // Check the carry-select extents against the sums as written
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == CK_EXT |->
+                   in_off_c == EXT_W'(prod_r[P_IN_PLANES]) + EXT_W'(prod_r[P_IN_ROWS]) +
+                   EXT_W'(in_wpr_r) - EXT_W'(1) &&
+                   res_off_c == EXT_W'(prod_r[P_RES_PLANES]) + EXT_W'(prod_r[P_RES_ROWS]) +
+                   EXT_W'(res_wpr_r) - EXT_W'(1) &&
+                   out_off_c == EXT_W'(prod_r[P_OUT_PLANES]) + EXT_W'(prod_r[P_OUT_ROWS]) +
+                   EXT_W'(out_wpr_r) - EXT_W'(1) &&
+                   src_last_c == EXT_W'(desc_r.in_addr[19:0]) + EXT_W'(prod_r[P_SRC_PLANES]) +
+                   EXT_W'(prod_r[P_SRC_ROWS]) + (EXT_W'(desc_r.in_w) << (desc_r.fp16 ? 4 : 3)) -
+                   EXT_W'(1) &&
+                   dst_last_c == EXT_W'(desc_r.out_addr[19:0]) + EXT_W'(prod_r[P_DST_PLANES]) +
+                   EXT_W'(prod_r[P_DST_ROWS]) + (EXT_W'(dst_words) << 4) - EXT_W'(1));
 
 endmodule

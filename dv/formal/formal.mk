@@ -2,9 +2,9 @@
 
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_RTL := rtl/pnp_pkg.sv rtl/pnp_fifo.sv rtl/pnp_cmd_count64.sv rtl/pnp_cmd_satcount.sv \
-	rtl/pnp_cmd.sv rtl/pnp_seq_pkg.sv rtl/pnp_seq_mul.sv rtl/pnp_seq_check.sv \
+	rtl/pnp_cmd.sv rtl/pnp_seq_pkg.sv rtl/pnp_seq_mul.sv rtl/pnp_csel_add.sv rtl/pnp_seq_check.sv \
 	rtl/pnp_seq_strip.sv rtl/pnp_seq_payload.sv rtl/pnp_seq_tiler.sv rtl/pnp_seq_comp.sv rtl/pnp_seq_sb.sv rtl/pnp_seq.sv
-FORMAL_SEQ_SRC := pnp_pkg.sv pnp_seq_pkg.sv pnp_fifo.sv pnp_seq_mul.sv pnp_seq_check.sv \
+FORMAL_SEQ_SRC := pnp_pkg.sv pnp_seq_pkg.sv pnp_fifo.sv pnp_seq_mul.sv pnp_csel_add.sv pnp_seq_check.sv \
 	pnp_seq_strip.sv pnp_seq_payload.sv pnp_seq_tiler.sv pnp_seq_comp.sv pnp_seq_sb.sv pnp_seq.sv pnp_seq_shape.sv \
 	pnp_seq_props.sv pnp_seq_bind.sv pnp_seq_formal.sv
 FORMAL_SEQ_DV := dv/formal/pnp_seq_shape.sv dv/formal/pnp_seq_props.sv \

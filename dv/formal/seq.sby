@@ -25,10 +25,10 @@ vcd_sim on
 smtbmc bitwuzla
 
 [script]
-safety_task: read_slang -D FORMAL --top pnp_seq_formal -G PROGRESS=0 pnp_pkg.sv pnp_seq_pkg.sv pnp_fifo.sv pnp_seq_mul.sv pnp_seq_check.sv pnp_seq_strip.sv pnp_seq_payload.sv pnp_seq_tiler.sv pnp_seq_comp.sv pnp_seq_sb.sv pnp_seq.sv pnp_seq_shape.sv pnp_seq_props.sv pnp_seq_bind.sv pnp_seq_formal.sv
-early: read_slang -D FORMAL -D FORMAL_COVER --top pnp_seq_formal -G PROGRESS=1 -G COVER_SET=1 pnp_pkg.sv pnp_seq_pkg.sv pnp_fifo.sv pnp_seq_mul.sv pnp_seq_check.sv pnp_seq_strip.sv pnp_seq_payload.sv pnp_seq_tiler.sv pnp_seq_comp.sv pnp_seq_sb.sv pnp_seq.sv pnp_seq_shape.sv pnp_seq_props.sv pnp_seq_bind.sv pnp_seq_formal.sv
-late: read_slang -D FORMAL -D FORMAL_COVER --top pnp_seq_formal -G PROGRESS=1 -G COVER_SET=2 pnp_pkg.sv pnp_seq_pkg.sv pnp_fifo.sv pnp_seq_mul.sv pnp_seq_check.sv pnp_seq_strip.sv pnp_seq_payload.sv pnp_seq_tiler.sv pnp_seq_comp.sv pnp_seq_sb.sv pnp_seq.sv pnp_seq_shape.sv pnp_seq_props.sv pnp_seq_bind.sv pnp_seq_formal.sv
-progress_task: read_slang -D FORMAL --top pnp_seq_formal -G PROGRESS=1 pnp_pkg.sv pnp_seq_pkg.sv pnp_fifo.sv pnp_seq_mul.sv pnp_seq_check.sv pnp_seq_strip.sv pnp_seq_payload.sv pnp_seq_tiler.sv pnp_seq_comp.sv pnp_seq_sb.sv pnp_seq.sv pnp_seq_shape.sv pnp_seq_props.sv pnp_seq_bind.sv pnp_seq_formal.sv
+safety_task: read_slang -D FORMAL --top pnp_seq_formal -G PROGRESS=0 pnp_pkg.sv pnp_seq_pkg.sv pnp_fifo.sv pnp_seq_mul.sv pnp_csel_add.sv pnp_seq_check.sv pnp_seq_strip.sv pnp_seq_payload.sv pnp_seq_tiler.sv pnp_seq_comp.sv pnp_seq_sb.sv pnp_seq.sv pnp_seq_shape.sv pnp_seq_props.sv pnp_seq_bind.sv pnp_seq_formal.sv
+early: read_slang -D FORMAL -D FORMAL_COVER --top pnp_seq_formal -G PROGRESS=1 -G COVER_SET=1 pnp_pkg.sv pnp_seq_pkg.sv pnp_fifo.sv pnp_seq_mul.sv pnp_csel_add.sv pnp_seq_check.sv pnp_seq_strip.sv pnp_seq_payload.sv pnp_seq_tiler.sv pnp_seq_comp.sv pnp_seq_sb.sv pnp_seq.sv pnp_seq_shape.sv pnp_seq_props.sv pnp_seq_bind.sv pnp_seq_formal.sv
+late: read_slang -D FORMAL -D FORMAL_COVER --top pnp_seq_formal -G PROGRESS=1 -G COVER_SET=2 pnp_pkg.sv pnp_seq_pkg.sv pnp_fifo.sv pnp_seq_mul.sv pnp_csel_add.sv pnp_seq_check.sv pnp_seq_strip.sv pnp_seq_payload.sv pnp_seq_tiler.sv pnp_seq_comp.sv pnp_seq_sb.sv pnp_seq.sv pnp_seq_shape.sv pnp_seq_props.sv pnp_seq_bind.sv pnp_seq_formal.sv
+progress_task: read_slang -D FORMAL --top pnp_seq_formal -G PROGRESS=1 pnp_pkg.sv pnp_seq_pkg.sv pnp_fifo.sv pnp_seq_mul.sv pnp_csel_add.sv pnp_seq_check.sv pnp_seq_strip.sv pnp_seq_payload.sv pnp_seq_tiler.sv pnp_seq_comp.sv pnp_seq_sb.sv pnp_seq.sv pnp_seq_shape.sv pnp_seq_props.sv pnp_seq_bind.sv pnp_seq_formal.sv
 prep -top pnp_seq_formal
 async2sync
 chformal -lower
@@ -46,6 +46,7 @@ sparse_mid_trace: sim -q -zinit -r sparse_mid.yw -w
 @FORMAL_OUT@/rtl/pnp_seq_pkg.sv
 @FORMAL_OUT@/rtl/pnp_fifo.sv
 @FORMAL_OUT@/rtl/pnp_seq_mul.sv
+@FORMAL_OUT@/rtl/pnp_csel_add.sv
 @FORMAL_OUT@/rtl/pnp_seq_check.sv
 @FORMAL_OUT@/rtl/pnp_seq_strip.sv
 @FORMAL_OUT@/rtl/pnp_seq_payload.sv

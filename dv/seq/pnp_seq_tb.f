@@ -1,6 +1,7 @@
 rtl/pnp_pkg.sv
 rtl/pnp_seq_pkg.sv
 rtl/pnp_seq_mul.sv
+rtl/pnp_csel_add.sv
 rtl/pnp_fifo.sv
 rtl/pnp_seq_check.sv
 rtl/pnp_seq_strip.sv
