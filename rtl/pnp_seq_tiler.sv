@@ -132,6 +132,11 @@ module pnp_seq_tiler
   logic chunk_first_r;
   addr_t chunk_wgt_addr_r;
   addr_t chunk_in_addr_r;
+  addr_t chunk_wgt_step;
+  addr_t chunk_in_step;
+  addr_t chunk_wgt_addr_nxt;
+  addr_t chunk_in_addr_nxt;
+  addr_t grp_out_addr_nxt;
   spad_addr_t chunk_plane_r;
   logic chunk_small;
   logic chunk_small_r;
@@ -175,6 +180,42 @@ module pnp_seq_tiler
   assign last_ob_layer = (ob_r + BLK_W'(1) == cfg_r.ob);
   assign last_chunk = (ib0_r + nib_r == cfg_r.ib);
   assign chunk_small = chunk_small_r;
+
+  // Step the chunk and output group addresses by carry select. A small chunk
+  // steps by the strides less one block, taken from registers to keep the
+  // shift and subtract off these adds.
+  assign chunk_wgt_step = chunk_small ? chunk_wgt_small_r : addr_t'(cfg_r.chunk_wgt_bytes);
+  assign chunk_in_step = chunk_small ? chunk_in_small_r : cfg_r.chunk_in_stride;
+
+  pnp_csel_add #(
+      .WIDTH(AXI_AW),
+      .LOW_W(ADDR_LO_W)
+  ) u_chunk_wgt_add (
+      .i_clk(i_clk),
+      .i_a  (chunk_wgt_addr_r),
+      .i_b  (chunk_wgt_step),
+      .o_sum(chunk_wgt_addr_nxt)
+  );
+
+  pnp_csel_add #(
+      .WIDTH(AXI_AW),
+      .LOW_W(ADDR_LO_W)
+  ) u_chunk_in_add (
+      .i_clk(i_clk),
+      .i_a  (chunk_in_addr_r),
+      .i_b  (chunk_in_step),
+      .o_sum(chunk_in_addr_nxt)
+  );
+
+  pnp_csel_add #(
+      .WIDTH(AXI_AW),
+      .LOW_W(ADDR_LO_W)
+  ) u_grp_out_add (
+      .i_clk(i_clk),
+      .i_a  (grp_out_addr_r),
+      .i_b  (cfg_r.group_out_stride),
+      .o_sum(grp_out_addr_nxt)
+  );
 
   // Size of the next chunk. Sparse chunks hold whole pairs, so the last one has
   // one block fewer when IB is odd.
@@ -507,12 +548,8 @@ module pnp_seq_tiler
               nib_r <= nib_nxt;
               chunk_small_r <= (nib_nxt != cfg_r.chunk_max);
               if (big_left_r != 0) big_left_r <= big_left_r - BLK_W'(1);
-              // A small chunk steps by the strides less one block, taken
-              // from registers to keep the shift and subtract off this add
-              chunk_wgt_addr_r <= chunk_wgt_addr_r +
-                  (chunk_small ? chunk_wgt_small_r : addr_t'(cfg_r.chunk_wgt_bytes));
-              chunk_in_addr_r <= chunk_in_addr_r +
-                  (chunk_small ? chunk_in_small_r : cfg_r.chunk_in_stride);
+              chunk_wgt_addr_r <= chunk_wgt_addr_nxt;
+              chunk_in_addr_r <= chunk_in_addr_nxt;
               chunk_plane_r <= chunk_plane_r +
                   (chunk_small ? chunk_plane_small_r : cfg_r.chunk_plane_stride);
               state_r <= T_SWGT;
@@ -571,7 +608,7 @@ module pnp_seq_tiler
               grp_par_addr_r <= next_par_addr;
               grp_in_addr_r <= next_in_addr;
               grp_res_addr_r <= next_res_addr;
-              grp_out_addr_r <= grp_out_addr_r + cfg_r.group_out_stride;
+              grp_out_addr_r <= grp_out_addr_nxt;
               state_r <= T_GROUP;
             end
           end
@@ -785,6 +822,22 @@ module pnp_seq_tiler
                    (next_par_addr == grp_par_addr_r + addr_t'(cfg_r.blocks) * addr_t'(LANES * 16)) &&
                    (next_in_addr == grp_in_addr_r + cfg_r.group_in_stride) &&
                    (next_res_addr == grp_res_addr_r + cfg_r.group_res_stride));
+
+  // Check the carry-select address steps against the sums as written
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {
+        chunk_small,
+        chunk_wgt_small_r,
+        chunk_in_small_r,
+        chunk_wgt_addr_r,
+        chunk_in_addr_r,
+        grp_out_addr_r,
+        cfg_r
+      }
+  ) |-> chunk_wgt_addr_nxt == chunk_wgt_addr_r +
+      (chunk_small ? chunk_wgt_small_r : addr_t'(cfg_r.chunk_wgt_bytes)) && chunk_in_addr_nxt ==
+      chunk_in_addr_r + (chunk_small ? chunk_in_small_r : cfg_r.chunk_in_stride) &&
+      grp_out_addr_nxt == grp_out_addr_r + cfg_r.group_out_stride);
 
   // Check the parameter address of each streaming output block
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
