@@ -34,19 +34,20 @@ module pnp_fp_add
 
   logic [23:0] s1_bigger_r;
   logic [23:0] s1_smaller_r;
-  logic [7:0] s1_diff_r;
+  logic [4:0] s1_align_r;
   logic [7:0] s1_exp_r;
   logic s1_sign_r;
   logic s1_subtract_r;
   kind_e s1_kind_r;
   logic s1_kind_sign_r;
 
-  logic [4:0] align;
+  logic [7:0] diff;
   logic [26:0] small_field;
   logic [26:0] small_shifted;
   logic small_sticky;
   logic [26:0] small_aligned;
-  logic [27:0] sum;
+  logic [27:0] addend;
+  logic [28:0] sum;
 
   logic [27:0] s2_sum_r;
   logic signed [9:0] s2_exp_r;
@@ -78,6 +79,9 @@ module pnp_fp_add
   assign smaller_exp = (smaller[30:23] == '0) ? 8'd1 : smaller[30:23];
   assign subtract = i_a[31] != i_b[31];
 
+  // Clamp the alignment a stage ahead of the shift
+  assign diff = bigger_exp - smaller_exp;
+
   // An exact zero is +0 unless both operands are -0
   assign exact_zero = subtract && i_a[30:0] == i_b[30:0];
 
@@ -85,7 +89,7 @@ module pnp_fp_add
     if (i_en) begin
       s1_bigger_r <= {bigger[30:23] != '0, bigger[22:0]};
       s1_smaller_r <= {smaller[30:23] != '0, smaller[22:0]};
-      s1_diff_r <= bigger_exp - smaller_exp;
+      s1_align_r <= (diff > 8'd27) ? 5'd27 : 5'(diff);
       s1_exp_r <= bigger_exp;
       s1_sign_r <= exact_zero ? 1'b0 : bigger[31];
       s1_subtract_r <= subtract;
@@ -95,18 +99,32 @@ module pnp_fp_add
   end
 
   // Align the smaller operand with three extra bits and a jammed sticky bit
-  assign align = (s1_diff_r > 8'd27) ? 5'd27 : 5'(s1_diff_r);
   assign small_field = {s1_smaller_r, 3'd0};
-  assign small_shifted = small_field >> align;
-  assign small_sticky = (small_field & ~(27'h7FFFFFF << align)) != '0;
+  assign small_shifted = small_field >> s1_align_r;
+  assign small_sticky = (small_field & ~(27'h7FFFFFF << s1_align_r)) != '0;
   assign small_aligned = {small_shifted[26:1], small_shifted[0] | small_sticky};
 
-  assign sum = s1_subtract_r ? {1'b0, s1_bigger_r, 3'd0} - {1'b0, small_aligned}
-                             : {1'b0, s1_bigger_r, 3'd0} + {1'b0, small_aligned};
+  // Add or subtract by carry select. A subtract adds the complement, with the
+  // carry in placed below both operands.
+  assign addend = s1_subtract_r ? ~{1'b0, small_aligned} : {1'b0, small_aligned};
+
+  pnp_csel_add #(
+      .WIDTH(29),
+      .LOW_W(14)
+  ) u_sum (
+      .i_clk(i_clk),
+      .i_a  ({1'b0, s1_bigger_r, 3'd0, s1_subtract_r}),
+      .i_b  ({addend, s1_subtract_r}),
+      .o_sum(sum)
+  );
+
+  // The carry-in position of the sum is not needed
+  logic unused_sum;
+  assign unused_sum = sum[0];
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      s2_sum_r <= sum;
+      s2_sum_r <= sum[28:1];
       s2_exp_r <= 10'(s1_exp_r) - 10'sd153;
       s2_sign_r <= s1_sign_r;
       s2_kind_r <= s1_kind_r;
@@ -167,5 +185,11 @@ module pnp_fp_add
 
     assign o_sum = s4_sum_r;
   end
+
+  // Check the carry-select sum against the sum as written
+  assert property (@(posedge i_clk) !$isunknown(
+      {s1_bigger_r, small_aligned, s1_subtract_r}
+  ) |-> sum[28:1] == (s1_subtract_r ? {1'b0, s1_bigger_r, 3'd0} -
+                      {1'b0, small_aligned} : {1'b0, s1_bigger_r, 3'd0} + {1'b0, small_aligned}));
 
 endmodule
