@@ -28,9 +28,16 @@ set_clock_uncertainty -hold 20 [get_clocks port_clk]
 # check at the late latency, while such a neighbour captures at most at its
 # latest fast-corner arrival, so every minimum output delay gives back 60 ps
 # of that difference. The layout check fails a unit whose early latency is
-# later than its soonest fast-corner arrival, or whose late latency is less
-# than 60 ps after its latest fast-corner arrival.
+# later than its soonest fast-corner arrival, or whose late latency comes less
+# than the gain after its latest fast-corner arrival.
 set fast_tree_gain 60
+
+# The command processor's tree is the shallowest, and its late latency lies
+# only 53 ps after its latest fast-corner arrival, so its outputs give back
+# 50 ps.
+if {[current_design] eq "pnp_cmd"} {
+  set fast_tree_gain 50
+}
 
 # Fast corner figures of the library. The shortest clock-to-output of a
 # register is 32.2 ps (DFFHQNx1 at its least load and slew), and a sending

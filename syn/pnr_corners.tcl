@@ -47,15 +47,27 @@ proc report_text {args} {
 
 # Check the premise of the minimum port delays against this unit's own tree:
 # the port clock launches inputs no later than the soonest arrival at the
-# registers at the fast corner, and captures outputs at least the credited
-# gain after the latest arrival there
+# registers at the fast corner, and captures outputs at least the gain that
+# the minimum output delays give back after the latest arrival there. That
+# gain is the largest minimum output delay of the routed unit's constraints
+# plus the receiving hold time of the source constraints.
 set handle [open $::env(LAYOUT_SDC)]
 set sdc_text [read $handle]
 close $handle
-if {![regexp {\nset fast_tree_gain ([0-9.]+)} $sdc_text -> credited_gain]} {
-  puts "pnr_corners: ports failed, no fast_tree_gain in $::env(LAYOUT_SDC)"
+set handle [open $results/6_final.sdc]
+set final_sdc [read $handle]
+close $handle
+set out_min ""
+foreach {match delay} [regexp -all -inline {\nset_output_delay ([-0-9.]+) [^\n]* -min } $final_sdc] {
+  if {$out_min eq "" || $delay > $out_min} {
+    set out_min $delay
+  }
+}
+if {![regexp {\nset receive_hold ([0-9.]+)} $sdc_text -> receive_hold] || $out_min eq ""} {
+  puts "pnr_corners: ports failed, no receive_hold in $::env(LAYOUT_SDC) or no minimum output delay"
   return
 }
+set credited_gain [expr {$out_min + $receive_hold}]
 set arrivals [regexp -all -inline {\n\s*([0-9.]+)\s+([0-9.]+) latency} \
   [report_text report_clock_latency -corner BC -clock core_clk -digits 1]]
 set soonest ""
