@@ -186,10 +186,12 @@ module pnp_fp_add
     assign o_sum = s4_sum_r;
   end
 
+`ifndef SYNTHESIS
   // Check the carry-select sum against the sum as written
   assert property (@(posedge i_clk) !$isunknown(
       {s1_bigger_r, small_aligned, s1_subtract_r}
   ) |-> sum[28:1] == (s1_subtract_r ? {1'b0, s1_bigger_r, 3'd0} -
                       {1'b0, small_aligned} : {1'b0, s1_bigger_r, 3'd0} + {1'b0, small_aligned}));
+`endif
 
 endmodule
