@@ -11,7 +11,7 @@ equiv: depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions pnp_pkg.sv pnp_seq_pkg.sv pnp_seq_strip.sv pnp_seq_payload.sv pnp_seq_tiler.sv pnp_seq_tiler_mutant.sv --top pnp_seq_tiler --top pnp_seq_tiler_mutant
+read_slang --ignore-assertions pnp_pkg.sv pnp_seq_pkg.sv pnp_csel_add.sv pnp_seq_strip.sv pnp_seq_payload.sv pnp_seq_tiler.sv pnp_seq_tiler_mutant.sv --top pnp_seq_tiler --top pnp_seq_tiler_mutant
 # Keep both tops, which the frontend marks as one
 setattr -mod -unset top
 hierarchy -check
@@ -30,6 +30,7 @@ setundef -undriven -zero -init
 [files]
 {root}/rtl/pnp_pkg.sv
 {root}/rtl/pnp_seq_pkg.sv
+{root}/rtl/pnp_csel_add.sv
 {root}/rtl/pnp_seq_strip.sv
 {root}/rtl/pnp_seq_payload.sv
 {root}/rtl/pnp_seq_tiler.sv
