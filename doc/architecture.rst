@@ -317,7 +317,9 @@ the next, and the INT8 lanes wait one cycle at their end to match. Each INT8
 lane forms its requantization, residual and leaky-slope products from pieces
 of 16 (residual 9) by 8 bits in one stage and joins them in the next, and its
 wide sums are carry-select adders (``pnp_csel_add``), as are those of the
-FP32 multiplier and the FP16 input transform. Synthesis otherwise builds such
+FP32 multiplier and adder, the FP16 input transform, the rounding of the FP16
+kernel transform, the descriptor check's region extents and the tiler's
+chunk and output group address steps. Synthesis otherwise builds such
 a sum as a ripple chain where a unit's own timing leaves room, and the timing
 of the whole design then fails it. The accumulator's
 adders normalize and round in a single stage. A beat of the other format
