@@ -45,6 +45,10 @@ Weaknesses
      - the two planes of a sparse step fall in distinct banks at an IN plane pitch of 2 modulo 4 words (with a row pitch of 4 modulo 16). At 0 modulo 4 the 56x56x64-to-64 SPARSE layer keeps the array busy in 50.00% of cycles (25,088 of 50,175) and takes 1.011 times the cycles of the dense layer (``make perf``, ``perf-sparse``).
    * - SPARSE operand registers
      - the array picks a cell's block ahead of its operand register, so the INT8 operand registers are per cell, 12,288 flops, where the dense array had 3,072 per-lane registers, and the select bits add 2,048 more. Keeping per-lane registers for both blocks and putting the choice in front of each multiplier would cost 1,536 flops, with the multiplexer on the multiplier's path. It was not built or timed.
+   * - Addresses past 2^40
+     - the interface specification gives 40-bit addresses and 32-bit pitches of any value, but does not say what happens when ``ADDR + cb*PLANE_PITCH + y*ROW_PITCH`` passes 2^40 - 1, which legal fields allow (ADDR 0xFF_0000_0000 with 1,024 channel blocks and a plane pitch of 0xFFFF_FFFF). The DMA forms every address modulo 2^40, and so does the DMA bench's model, so such a tensor wraps to the bottom of the address space. No top-level case reaches it.
+   * - Overlapping pitches
+     - the interface specification allows any memory pitch, 0 included, so rows and channel blocks of an input or residual may interleave or overlap. No case reads such a tensor from memory or the scratchpad, because the case generator writes each input tensor from an array, which overlapping rows would not match.
    * - Post-processing write lanes
      - the post-processing uses two of its four scratchpad write lanes in INT8, so grant stalls are absorbed less well than they could be.
    * - DMA short rows
@@ -81,8 +85,9 @@ Weaknesses
 Synthesis and layout
 --------------------
 
-These runs are outside CI. Slack figures are the synthesis tool's layout
-estimates at the slow corner against the 2,500 ps clock.
+These runs are outside CI, and every figure below is of the current RTL and
+constraints. Slack figures of synthesis are its layout estimates at the slow
+corner against the 2,500 ps clock.
 
 .. list-table::
    :header-rows: 1
@@ -91,37 +96,23 @@ estimates at the slow corner against the 2,500 ps clock.
    * - Item
      - State
    * - Full-size synthesis (``make synth``)
-     - misses 400 MHz at the slow corner by 33 ps, 1.3% of the period, in the timing of the whole design, on the final RTL with SPARSE (``make synth SYN_THREADS=4``: 2,767,736 cells, 866,403 um2). Its worst path lies in the FP16 kernel transform (``u_ktx/u_fp.g_lane[16].u_lane.quot_carry_r[0]`` to ``value_r[30]``), whose RTL was the same in every run below. Per unit (slack against the full period and unused share in ps): cmd +36.7, 78.7; dma +17.5, 41.8; spad +17.9, 35.2; seq +32.7, 19.1; itx +73.0, 128.6; ktx +64.7, 60.8; mac +76.0, 129.7; acc +89.3, 103.2; vpu +18.8, 13.8; and +11.6 ps for the paths of the top. Five runs were made with SPARSE, each after one change, and each failed a different path. With the load payload taken from tiler registers it gave -119 ps at the descriptor check's multiplier (``u_seq/u_check.u_mul.b_r`` to ``partial_r``). Taking that multiplier two bits a cycle gave -76 ps at the DMA load walker's multiply-accumulate (``u_dma/u_ld_walk.mul_acc_r[0]`` to ``mul_acc_r[39]``, 2,765,816 cells). One carry-select adder shared by the walker's steps, and carry-select adders for its plane and row steps, gave -75 ps at the tiler's chunk weight address (``u_seq/u_tiler.nib_r[0]`` to ``chunk_wgt_addr_r[38]``, 2,765,096 cells), behind a compare of the chunk size. Registering that compare gave -36 ps at the chunk input address (``u_seq/u_tiler.cfg_r[794]`` to ``chunk_in_addr_r[37]``, 2,766,432 cells), behind the shift and subtract of a small chunk's stride. Taking the small-chunk strides from registers gave the figure above. Before SPARSE, with the INT8 post-processing products over two stages, it gave -56 ps at the sequencer's next-band load payload. No clock was relaxed and no exception added. ``make gls`` passes on the netlists of the last two runs.
-   * - Full-size synthesis, run before
-     - on the RTL with stride-2 F(2x2) and the post-processing products in one stage, ``make synth`` missed by 36 ps at ``u_vpu/g_pixel[0].g_lane[1].u_lane.t_r`` to ``pp_hl_r`` (2,647,694 cells, 847,433 um2, vpu +19.5 ps with 13.8 ps unused). Two earlier rounds had split the lanes' adds by carry select and given the partial products register copies of their operand, and each moved the worst path to the next wide adder or multiplier of the post-processing (-144, -45, -47 and -79 ps). Runs of the same logic differed by about 11 ps.
-   * - Post-processing unit synthesis
-     - ``make synth-units SYN_UNITS=pnp_vpu SYN_THREADS=3`` with the requantization product over two stages gave +195.1 ps (150 ps unused), with its worst path at the leaky-slope product (``leaky_mult_r`` to ``leaky_hi_r``, 45 ps beyond the aim) and the residual product the worst before repair. With the leaky-slope and residual products also over two stages it gave +151.4 ps (150 ps unused, 496,991 cells), with the worst paths in the FP16 lanes, from an FP32 adder's output register into the next FP32 multiplier's first stage (1.4 ps beyond the aim). The FP32 multipliers were left as they are.
-   * - Full-size synthesis on the release 1.0 RTL
-     - met 400 MHz at the slow corner with 6 ps to spare in the timing of the whole design. Two runs in empty build folders gave the same netlist and reports byte for byte (2,599,694 cells, 842,215 um2), so their spread is 0 ps.
+     - misses 400 MHz at the slow corner by 48 ps, 1.9% of the period, in the timing of the whole design (``make synth SYN_THREADS=4``: 2,778,150 cells, 867,413 um2). Its worst path lies in the accumulator's FP32 sum (``u_acc/u_fpx.g_lane[6].u_fsum.s2_aligned_r[379]`` to ``s3_total_r[33]``). Per unit (slack against the full period and unused share in ps): cmd +37.6, 78.7; dma +17.5, 41.8; spad +17.5, 35.2; seq +33.0, 19.1; itx +73.0, 128.6; ktx +76.4, 59.2; mac +83.0, 129.7; acc +72.7, 103.3; vpu +15.2, 13.8; and +11.6 ps for the paths of the top. The timing of the whole design names only its worst path, and each change made for timing has moved that path to another unit. The next step would be the aligned sum of the accumulator's FP32 sum stage (``pnp_acc_fsum``). No clock was relaxed and no exception added.
    * - Carry-select sums
-     - synthesis builds a wide sum as a ripple chain where the unit's own estimate has time to spare, and the whole-design timing then fails it. Such sums are therefore split by carry select, with both upper halves under ``keep``, at unchanged latency and results, in one adder module (``pnp_csel_add``) with the width and the split point as parameters: the FP16 input transform's column and row sums of B^T d B (reduced to a sum and a carry word first, split at bits 23 and 24), the INT8 post-processing lanes' zero-point, residual and output zero-point adds and the middle and high terms of the requantization product (split at bit 16), and the join of the FP32 multipliers' quarter products (a sum and a carry word, split into 24-bit halves).
+     - synthesis builds a wide sum as a ripple chain where the unit's own estimate has time to spare, and the whole-design timing then fails it. Such sums are therefore split by carry select, with both upper halves under ``keep``, at unchanged latency and results, in one adder module (``pnp_csel_add``) with the width and the split point as parameters: the FP16 input transform's column and row sums of B^T d B (reduced to a sum and a carry word first, split at bits 23 and 24), the INT8 post-processing lanes' zero-point, residual and output zero-point adds and the middle and high terms of the requantization product (split at bit 16), the join of the FP32 multipliers' quarter products (a sum and a carry word, split into 24-bit halves), the FP32 adders' aligned sum (split at bit 14), the FP16 kernel transform's quotient and its two rounded sums (split at bit 13), the descriptor check's five region extents (reduced to a sum and a carry word, split at bit 17) and the tiler's chunk weight, chunk input and output group address steps (split at bit 20). Each has an assertion against the sum as written.
    * - Post-processing FP16 operands
      - every FP32 multiplier and adder of the FP16 lanes and the FP16 pooling normalizes in one stage and rounds in the next. The scale, the residual scale and the leaky slope are constant for a job, so each lane unpacks and triples them a stage ahead of the value, into registers of its own under ``keep``, and the product stage splits the value, not the operand, into quarters. With the operand recoded in the product stage, one slope net under ``dont_touch`` drove some 24 partial-product gates unbuffered, and the whole-design timing turned the unit's +18.6 ps into -121 ps.
-   * - Unit synthesis
-     - in the synthesis that ``make pnr`` runs for layout, each unit that stride-2 F(2x2) changed met the clock in its own timing: seq +150.2 ps, itx +156.9 ps, ktx +165.9 ps, acc +129.8 ps and vpu +164 ps. The synthesis tool spends spare time on area, so the same RTL gave between +1.8 and +45 ps for the post-processing in different runs of ``make synth``.
    * - Layout (``make pnr``, ``make equiv``)
-     - every unit routes with no router DRC violation and no negative slack at either corner, and its routed netlist is proved equal to its RTL (see the layout table below). Every unit that SPARSE changed (sequencer, input transform, kernel transform, MAC array, accumulator and post-processing) was laid out and proved again on the current RTL. The DMA and the sequencer, which have since changed for timing, were laid out and proved again on the final RTL.
+     - every unit routes with no router DRC violation and no negative setup or hold slack at either corner, with the minimum and maximum port delays of ``syn/pnp_top.sdc``, and its routed netlist is proved equal to its RTL (see the layout table below).
    * - Netlist simulation
-     - ``make gls`` passes on the netlist of the final run of ``make synth`` above, as it did on the run with the post-processing products over two stages. From X, with reset held for one edge, 3 of the 9 control outputs are unknown before the first clock edge and every control output is known in the 1,000 cycles after it (``gls_reset``), and ``direct3x3_s1_pad1`` matches its 1,008 expected bytes on the netlist. Only that one top-level case runs, and cell timing is not simulated. Synthesis turns 1,482 register bits into constants because their value can never change, and for a bit without a reset it takes that constant as the power-up value, so those bits never start from X in the netlist run.
+     - ``make gls`` passes on the netlist of the run of ``make synth`` above. From X, with reset held for one edge, 3 of the 9 control outputs are unknown before the first clock edge and every control output is known in the 1,000 cycles after it (``gls_reset``), and ``direct3x3_s1_pad1`` matches its 1,008 expected bytes on the netlist. Only that one top-level case runs, and cell timing is not simulated. Synthesis turns 1,446 register bits into constants because their value can never change, and for a bit without a reset it takes that constant as the power-up value, so those bits never start from X in the netlist run.
    * - Macro timing
      - the macros' Liberty files have one corner, so the same macro timing serves both corners.
 
-
-The layout table gives the last ``make pnr`` and ``make equiv`` run of each
-unit. The sequencer, DMA, input transform, kernel transform, MAC array,
-accumulator and post-processing rows are on the current RTL, with SPARSE and
-the timing changes of the DMA walker and the tiler. The command processor
-and scratchpad rows are on the release 1.0 RTL, and neither stride-2 F(2x2)
-nor SPARSE changed their logic. Cells are the
-standard cells of the routed unit. Slacks are in ps, from the routed unit
-timed again at each corner. DRC is the router's count. Layout time and peak
-memory cover the layout steps, which ``make pnr`` prints. Synthesis and the
-checks come on top.
+The layout table gives the ``make pnr`` and ``make equiv`` run of each unit.
+Cells are the standard cells of the routed unit. Slacks are in ps, from the
+routed unit timed again at each corner. DRC is the router's count. Layout
+time and peak memory cover the layout steps, which ``make pnr`` prints, on a
+machine shared with other jobs. Synthesis and the checks come on top.
 
 .. list-table:: Layout of each unit
    :header-rows: 1
@@ -140,185 +131,233 @@ checks come on top.
      - Layout time
      - Peak memory
    * - cmd
-     - whole (note 7)
-     - 9,891
+     - whole (note 4)
+     - 12,245
      - 0
-     - 58.6%
-     - 563.8
-     - 25.2
-     - 1,247.6
-     - 8.9
+     - 68.9%
+     - 569.6
+     - 25.9
+     - 1,243.0
+     - 11.1
      - 0
      - proved
-     - 0.5 min
+     - 0.3 min
      - 0.4 GB
    * - dma
      - whole (note 1)
-     - 109,604
+     - 111,169
      - 13
-     - 50.8%
-     - 494.9
-     - 14.3
-     - 1,082.0
-     - 4.7
+     - 51.1%
+     - 494.4
+     - 27.6
+     - 1,055.6
+     - 11.6
      - 0
      - proved
-     - 3.0 min
+     - 1.4 min
      - 1.6 GB
    * - spad
      - a quarter (note 2)
-     - 136,620
+     - 138,570
      - 88
-     - 46.9%
-     - 48.8
-     - 19.0
-     - 643.1
-     - 19.3
+     - 47.0%
+     - 62.9
+     - 68.9
+     - 650.1
+     - 16.2
      - 0
      - proved
-     - 13.1 min
-     - 3.6 GB
+     - 5.9 min
+     - 3.5 GB
    * - seq
      - whole
-     - 62,559
+     - 65,040
      - 0
-     - 51.1%
-     - 307.6
-     - 35.4
-     - 845.9
+     - 51.8%
+     - 259.1
+     - 31.7
+     - 831.4
      - 9.1
      - 0
      - proved
-     - 1.9 min
+     - 1.0 min
      - 1.0 GB
    * - itx
-     - whole (note 6)
-     - 337,488
+     - whole (note 4)
+     - 354,448
      - 0
-     - 58.8%
-     - 389.7
-     - 27.6
-     - 1,055.1
-     - 5.8
-     - 0
-     - proved
-     - 21.4 min
-     - 3.9 GB
-   * - ktx
-     - whole
-     - 440,966
-     - 0
-     - 50.4%
-     - 498.2
-     - 24.2
-     - 912.7
-     - 6.2
-     - 0
-     - proved
-     - 12.2 min
-     - 5.6 GB
-   * - mac
-     - 2 of 16 position groups (note 3)
-     - 163,000
-     - 0
-     - 51.5%
-     - 336.1
-     - 16.2
-     - 1,235.4
+     - 61.2%
+     - 340.2
+     - 37.8
+     - 1,073.9
      - 11.8
      - 0
      - proved
-     - 8.9 min
+     - 5.2 min
+     - 3.9 GB
+   * - ktx
+     - whole
+     - 460,641
+     - 0
+     - 51.4%
+     - 294.5
+     - 20.1
+     - 763.0
+     - 3.5
+     - 0
+     - proved
+     - 6.3 min
+     - 5.8 GB
+   * - mac
+     - 2 of 16 position groups (note 3)
+     - 165,391
+     - 0
+     - 51.9%
+     - 335.0
+     - 29.5
+     - 1,225.0
+     - 11.9
+     - 0
+     - proved
+     - 3.1 min
      - 2.2 GB
    * - acc
      - whole (note 4)
-     - 582,913
+     - 598,710
      - 160
-     - 50.1%
-     - 160.3
-     - 37.8
-     - 981.0
-     - 6.7
+     - 50.3%
+     - 151.4
+     - 52.0
+     - 931.5
+     - 14.8
      - 0
      - proved
-     - 39.7 min
+     - 7.2 min
      - 6.8 GB
    * - vpu
      - whole (note 5)
-     - 581,082
+     - 584,730
      - 0
-     - 49.1%
-     - 217.3
-     - 3.4
-     - 945.9
-     - 2.2
+     - 49.2%
+     - 129.3
+     - 13.5
+     - 892.3
+     - 0.9
      - 0
      - proved
-     - 27.0 min
+     - 7.2 min
      - 6.9 GB
+
+The minimum port delays rest on the port clock that the layout derives from
+each unit's own tree (see the constraints). The layout check prints these
+figures of the routed unit, in ps at the BC corner: the port clock's early
+latency, which launches inputs, against the soonest and latest arrival of
+the clock at the unit's registers, and its late latency, which captures
+outputs, with the gain of the late latency over the latest arrival and the
+gain that the unit's minimum output delays give back.
+
+.. list-table:: Port clock of each routed unit
+   :header-rows: 1
+
+   * - Unit
+     - Early latency
+     - Register arrivals
+     - Late latency
+     - Gain
+     - Given back
+   * - cmd
+     - 67.8
+     - 67.8 to 79.3
+     - 131.0
+     - 51.7
+     - 50
+   * - dma
+     - 118.2
+     - 118.2 to 166.3
+     - 262.7
+     - 96.4
+     - 60
+   * - spad
+     - 249.0
+     - 249.0 to 313.4
+     - 494.9
+     - 181.5
+     - 60
+   * - seq
+     - 106.4
+     - 106.4 to 125.7
+     - 195.8
+     - 70.1
+     - 60
+   * - itx
+     - 225.5
+     - 225.5 to 261.0
+     - 416.3
+     - 155.3
+     - 60
+   * - ktx
+     - 229.3
+     - 229.3 to 281.3
+     - 455.9
+     - 174.6
+     - 60
+   * - mac
+     - 144.1
+     - 144.1 to 179.5
+     - 277.4
+     - 97.9
+     - 60
+   * - acc
+     - 276.5
+     - 276.5 to 337.5
+     - 501.7
+     - 164.2
+     - 150
+   * - vpu
+     - 249.1
+     - 249.1 to 301.9
+     - 455.0
+     - 153.1
+     - 60
 
 Notes on the rows:
 
-1. The DMA's router violations lay on M4 at the pin edges of its 13 register
-   files, where the router entered a pin by a via from M5 whose M4 cover ends
-   0.065 um from the macro's wide M4 blockage, which needs 0.072 um. The
-   placement in ``syn/pnp_dma_macros.tcl`` therefore keeps M5 off each pin
-   column, so every pin is entered on M4 from outside the macro, and stands
-   back-to-back register files 0.248 um apart, because at 0.008 um their M1
-   to M3 blockages gave the last 18 violations.
+1. The DMA's macro placement (``syn/pnp_dma_macros.tcl``) keeps M5 off each
+   pin column of its 13 register files, so every pin is entered on M4 from
+   outside the macro, because a via from M5 there ends 0.065 um from the
+   macro's M4 blockage, which needs 0.072 um. Back-to-back register files
+   stand 0.248 um apart, because their M1 to M3 blockages conflict closer.
 2. The scratchpad is laid out at a quarter of its size (``LINES`` 1024 and
    ``WBUF_WORDS`` 1024 in ``syn/pnp_spad.mk``, 88 macros in place of 328),
    from the same RTL, constraints and layout settings, because the full size
-   did not route. Its run (a die of 1,099 by 770 um at 55% utilization, with
-   the pin placer's clock pin at a corner) stopped in global routing with
-   9.4% of the die over capacity, up to 225% at the pin edge of a bank's
-   spine. Each bank is 16 macros in 8 rows, so 2,048 read-data pins stand on
-   the pin edges of its spine, and each channel between spines meets the pin
-   edges of two banks, about twice what the vertical tracks of an 18 um
-   channel carry. Its clock tree was also 990 ps deep at the slow corner and
-   598 ps at the fast one. The layout gives the port clock the slow corner's
-   latency at both, so hold repair put 55,574 buffers on the output paths and
-   left setup at -388.7 ps and hold at -184.4 ps after the clock tree. By
-   estimate, channels twice as wide need a core about 1.5 mm wide, which
-   deepens the clock tree further, so the full size was not run again. The
-   reduced layout uses 45% utilization, has the clock pin in the middle of
-   the top edge (``syn/pnp_spad_pins.tcl``) and repairs hold with a 50 ps
-   margin, because the macros' Liberty gives a 50 ps hold time at both
-   corners and detailed routing took up to 16 ps of hold slack from the
-   register paths into them (two runs with 5 and 20 ps margins failed hold at
-   the fast corner by 2.2 and 3.7 ps). ``make equiv`` sets the same
-   parameters on the RTL.
+   does not route. Each bank is 16 macros in 8 rows, so 2,048 read-data pins
+   stand on the pin edges of its spine, and each channel between spines meets
+   the pin edges of two banks, about twice what the vertical tracks of an
+   18 um channel carry. A full-size run stopped in global routing with 9.4%
+   of the die over capacity. The reduced layout uses 45% utilization, has the
+   clock pin in the middle of the top edge (``syn/pnp_spad_pins.tcl``) and
+   repairs hold with a 50 ps margin, because the macros' Liberty gives a
+   50 ps hold time and detailed routing takes up to 16 ps of hold slack from
+   the register paths into them. ``make equiv`` sets the same parameters on
+   the RTL.
 3. The MAC array is laid out with 2 of its 16 position groups
-   (``POSITION_GROUPS`` in ``syn/pnp_mac.mk``), because the whole array of about a million cells is estimated
-   at an hour and 16 GB of layout. The array's control still drives two groups
-   placed apart, so its nets to every group are buffered, wired and timed, at
-   an eighth of the full load. ``make equiv`` sets the same parameter on the
-   RTL. Every unit other than the MAC array and the scratchpad is laid out
-   whole. Its proof took about 5.5 minutes on the current RTL, on a machine
-   loaded with other jobs.
-4. The accumulator's proof took about 4 minutes on the current RTL, and 3.2 minutes with a peak of 13.2 GB on the RTL before.
-
+   (``POSITION_GROUPS`` in ``syn/pnp_mac.mk``), because the whole array of
+   about a million cells is estimated at an hour and 16 GB of layout. The
+   array's control still drives two groups placed apart, so its nets to every
+   group are buffered, wired and timed, at an eighth of the full load.
+   ``make equiv`` sets the same parameter on the RTL. Every unit other than
+   the MAC array and the scratchpad is laid out whole.
+4. The accumulator and the input transform repair hold with a 20 ps margin
+   (``syn/pnp_acc.mk``, ``syn/pnp_itx.mk``), because at 5 ps detailed
+   routing left macro write data and outputs up to 5.1 ps short of hold at
+   the BC corner. The accumulator's outputs give back 150 ps and the command
+   processor's 50 ps (``unit_tree_gain`` in ``syn/pnp_top.sdc``), by the
+   gains that their routed trees gave. At 60 ps the accumulator's outputs
+   needed more hold buffers than detailed routing kept within hold.
 5. The post-processing is laid out whole. Its RTL has no parameter that sets
    its lane or pixel count (``LANES`` and ``DRAIN_PX`` are constants of the
-   shared package), so it has no reduced size from the same RTL. Its proof
-   took about 4 minutes on the current RTL, which has the two-stage INT8
-   products, the shared carry-select adder and the sparse correction term,
-   and 6.2 minutes with a peak of 11.0 GB on the RTL before.
-   Earlier layouts of older RTL took up to 48.6 minutes and 6.5 GB on a
-   loaded machine, and one was ended by the out-of-memory killer in clock
-   tree synthesis while other jobs held most of the memory.
-
-6. The input transform's proof took about 4 minutes on the current RTL,
-   1.4 minutes with a peak of 6.6 GB on the RTL with stride-2 F(2x2), and
-   3.8 minutes on the release 1.0 RTL. On the RTL before its FP16 column and
-   row sums went to carry select, the proof from any power-up state ran out
-   of its budget of 7,200 s (exit 2, 11.0 GB at its peak) while the machine
-   was loaded with other jobs, and the checker reported that it had found no
-   relation between the registers of the two designs. Why that RTL was so
-   much harder to prove was not traced.
-
-7. The command processor's row is on the release 1.0 RTL, which clears
-   ``STATUS.BUSY`` when an abort ends or the engine halts.
+   shared package), so it has no reduced size from the same RTL.
+6. The proofs took under a minute each for the command processor, DMA, scratchpad and sequencer, and 2 to 3 minutes each for the input transform, kernel transform, MAC array, accumulator and post-processing, on a machine shared with other jobs.
 
 The proofs leave the power-up value of every register free. Where the
 reference that the checker writes from the RTL holds an X (cmd, seq, itx and
@@ -366,3 +405,5 @@ Verification limits
      - the same-cycle APB and hardware updates, abort in the completion cycle and PROD_IDX written during an abort are checked in the command processor's unit bench only; no top-level script can time them.
    * - Load tasks at the top level
      - the load tasks and burst rules of the specification (Load bursts) are checked burst by burst only in the DMA unit bench (``dma_short``, ``dma_burst_limit``). The sequencer bench checks the planes of input band loads and that a chunk's input load holds at most BLOCKS planes, but not the planes of residual loads, and no top-level case compares the AXI read bursts with the list of load tasks. The top-level testbench checks data and counts read traffic.
+   * - Plane offsets past 4 GiB
+     - the ``plane_offset_4g_*`` cases place the first plane of a weight group (output, residual and depthwise input) or of a streaming chunk 4 GiB and more from its tensor's base, across a 4 GiB boundary, each an INT8 layer of three channel blocks with BLOCKS 2 and a plane pitch of 0x8000_0100. No FP16 case and no F(2x2) or SPARSE layer runs at such pitches at the top level, and no case has a group offset of exactly 2^32, where an offset kept in 32 bits would land on the first plane. The sequencer bench runs its shape, streaming, depthwise and random tests with plane pitches of 0x8000_0100 (``+big_pitch``), and the DMA bench steps planes and first rows across 4 GiB (``dma_far``).

@@ -56,10 +56,10 @@ reference model. Open items and measured limits are listed in Known issues.
 | MAC array busy from first to last tile, 56x56x64-to-64 INT8 F(2x2), 150-cycle read latency, ready low on 20% of cycles | at least 85% | 99.75% (50,176 of 50,303 cycles) | `make perf` |
 | F(2x2) cycles over direct cycles on that layer | at most 0.5 | 0.419 (56,953 against 135,974) | `make perf` |
 | DMA read bandwidth, long box, 200-cycle read latency | at least 90% | 99.4% (32,768 beats in 32,968 cycles) | `make dma-bw` |
-| RTL line and branch coverage | at least 90% | 99.8% lines (3,281 of 3,287), 99.3% branches (1,671 of 1,682), 137 of 137 cover points | `make coverage` |
+| RTL line and branch coverage | at least 90% | 99.8% lines (3,297 of 3,303), 99.0% branches (1,689 of 1,706), 137 of 137 cover points | `make coverage` |
 | FP16 F(2x2) accuracy, largest error over the sum of absolute products, 1/3/8/64 input channels | under 2^-9 | 2^-11.05 worst (RTL runs), 2^-11.07 worst (model) | `make accuracy` |
 | FP16 F(4x4) accuracy, same measure | under 2^-7 | 2^-11.36 worst (RTL runs), 2^-11.05 worst (model) | `make accuracy` |
-| Mutants killed | 30, at most two waived | 61 of 65 rows killed (M11 in a run of its row alone, see CI), 3 proved equivalent, 1 waived | `make mutants` |
+| Mutants killed | 30, at most two waived | 61 of 65 rows killed, 3 proved equivalent, 1 waived | `make mutants` |
 | MAC array busy from first to last tile, 112x112x64-to-64 INT8 stride-2 F(2x2) with PAD (IN row pitch 2 modulo 16), 150-cycle read latency, ready low on 20% of cycles | at least 85% | 98.31% (92,416 of 94,008 cycles) | `make perf` |
 | Stride-2 F(2x2) cycles over direct stride-2 cycles on that layer | at most 0.75 | 0.683 (106,951 against 156,610) | `make perf` |
 | FP16 stride-2 F(2x2) accuracy, same measure | under 2^-9 | 2^-11.51 worst (RTL runs), 2^-11.10 worst (model) | `make accuracy` |
@@ -113,25 +113,22 @@ weight reads allow, at least 64.0%, and that aim is not met.
 ## Synthesis and layout
 
 The full-size design is synthesized unit by unit and timed whole by
-`make synth`. On the release 1.0 RTL every path of the layout estimate and
-the timing of the whole design meet 400 MHz at the slow corner, the whole
-design with 6 ps to spare (two runs, the same figure), with 2,599,694 cells
-and 842,215 um2. On the current RTL, with stride-2 F(2x2) and SPARSE, every
-path of the layout estimate still meets the clock, but the timing of the
-whole design misses it by 33 ps (1.3% of the period), with 2,767,736 cells
-and 866,403 um2. Its worst path lies in the FP16 kernel transform. Each
-change made for timing moved the worst path to another place, and Known
-issues, Synthesis and layout, gives every run. `make gls` passes
-on the netlists. It leaves reset from X with every control output known and
-runs one top-level case.
+`make synth`. Every path of the layout estimate meets 400 MHz at the slow
+corner, but the timing of the whole design misses it by 48 ps (1.9% of the
+period), with 2,778,150 cells and 867,413 um2. Its worst path lies in the
+accumulator's FP32 sum. Each change made for timing has moved the worst path
+to another unit (Known issues, Synthesis and layout). `make gls` passes on
+the netlist. It leaves reset from X with every control output known and runs
+one top-level case.
 
 `make pnr` lays out each unit and `make equiv` proves each routed netlist
-equal to its RTL. On the release 1.0 RTL every unit routes with no router
-DRC violation and no negative setup or hold slack at the WC and BC corners
-at 400 MHz, and every routed netlist is proved equal to its RTL. The same
-holds for the units that stride-2 F(2x2) changed, on the RTL with it, and
-for every unit that SPARSE changed (sequencer, input transform, kernel
-transform, MAC array, accumulator and post-processing) on the current RTL.
+equal to its RTL. Every unit routes with no router DRC violation and no
+negative setup or hold slack at the WC and BC corners at 400 MHz, with
+separate minimum and maximum delays on every port, and every routed netlist
+is proved equal to its RTL. The minimum delays take a register's shortest
+clock-to-output and the library's largest hold time (a macro's) at the fast
+corner, and the layout check confirms on each routed unit that its port
+clock stands where those delays assume.
 
 The MAC array is laid out with 2 of its 16 position groups
 (`POSITION_GROUPS` in `syn/pnp_mac.mk`), because the whole array is
