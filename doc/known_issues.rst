@@ -351,9 +351,15 @@ Notes on the rows:
    (``syn/pnp_acc.mk``, ``syn/pnp_itx.mk``), because at 5 ps detailed
    routing left macro write data and outputs up to 5.1 ps short of hold at
    the BC corner. The accumulator's outputs give back 150 ps and the command
-   processor's 50 ps (``unit_tree_gain`` in ``syn/pnp_top.sdc``), by the
-   gains that their routed trees gave. At 60 ps the accumulator's outputs
-   needed more hold buffers than detailed routing kept within hold.
+   processor's 50 ps (``unit_tree_gain`` in ``syn/pnp_top.sdc``), below the
+   gains of 164 to 194 ps and 51.7 to 53.3 ps that their routed trees gave.
+   With the 60 ps of the other units, two layouts of the accumulator missed
+   hold at the BC corner at drain outputs, by 1.2 ps at a 5 ps margin and by
+   33.4 ps at 20 ps, and the command processor's tree gave less than 60 ps.
+   The command processor repairs hold once more after its clock tree with a
+   higher buffer cap (``syn/pnp_cmd_hold.tcl``), because its some 900
+   registered outputs need more hold buffers than the repair's default cap
+   of a fifth of its cells.
 5. The post-processing is laid out whole. Its RTL has no parameter that sets
    its lane or pixel count (``LANES`` and ``DRAIN_PX`` are constants of the
    shared package), so it has no reduced size from the same RTL.
