@@ -28,7 +28,7 @@ Weaknesses
    * - Sparse correction term
      - the post-processing holds four times the correction term of a sparse job in 35 signed bits, which the specification's bound of 2^23 on the weight sum of position (1, 1) keeps below 2^34. A weight sum beyond that bound, which no legal set gives, would wrap the term instead of saturating step 3. The testbench drives weight sums up to that bound only.
    * - CI time on two processors
-     - the latest run of ``.ci/run`` under ``taskset -c 0,1`` took 6,672 s, inside CI's two hours (7,200 s) but past the project's aim of 6,000 s, with 12,675 s of processor time (the README, CI, gives each step). A run on the other six processors at the same time used 14,274 s. Both miss the aim of at most 12,000 s on 8 processors, and no run alone on 8 processors was made. Short cases and unit bench cases now run the simulator's compiled form, which cut their processor time by more than half. What is left is mostly the 93 top-level cases with a cycle budget of 150,000 cycles or more (about 4,000 s, on the simulator's own command), coverage (about 2,600 s, a third of it the top-level build), formal (1,700 to 1,900 s) and mutants (about 1,100 s). Each new feature adds cases, so the margin of 528 s under two hours on 2 processors will not hold for long.
+     - the latest run of ``.ci/run`` alone on 8 processors, on the final RTL and tests, took 782 s with 4,989 s of processor time and a highest sampled load average of 8.01 (the README, CI), inside the aims of 12,000 s of processor time and a closing load of 10. The latest complete run under ``taskset -c 0,1`` is of an earlier commit, before the 40-bit strides and the timing changes: it took 6,672 s, inside CI's two hours (7,200 s) but past the project's aim of 6,000 s. A run of the final commit under ``taskset -c 0,1`` was started but had not finished when this list was written, so its time is not known. What takes the time is mostly the 93 top-level cases with a cycle budget of 150,000 cycles or more, which run on the simulator's own command, then coverage, formal and mutants. Each new feature adds cases, so the margin under two hours on 2 processors is thin.
    * - Stride-2 F(2x2) at other IN row pitches
      - the phase rows of an INT8 step fall in distinct banks only at an IN row pitch of 2 modulo 16 words. At 4 modulo 16, the pitch that suits the other modes, the 112x112x64-to-64 INT8 layer with PAD keeps the array busy in 50.00% of cycles from first to last tile (92,416 of 184,831) and takes 197,790 cycles, 1.263 times direct stride 2, against 98.31% and 0.683 times at 2 modulo 16 (``make perf``, ``measure_112x112_stride2_f2_pitch4`` and ``measure_112x112_stride2_f2``). Give a stride-2 F(2x2) layer an IN row pitch of 2 modulo 16 where its regions allow it.
    * - Stride-2 F(2x2) with a 7x7 output
@@ -53,8 +53,6 @@ Weaknesses
      - the post-processing uses two of its four scratchpad write lanes in INT8, so grant stalls are absorbed less well than they could be.
    * - DMA short rows
      - a box of 7-pixel INT8 rows (a 7x7 image of 256 channel blocks with one pad pixel at each side) is read in 209 shared bursts but reaches only 42.5% of the read bandwidth at 150-cycle latency and 42.0% at 200 (``make dma-bw``). The realigner is the limit: each row of 10 pixels writes 5 scratchpad words in 3 chunks, one chunk a cycle, pad rows included. Write bandwidth is not measured.
-   * - Load of the CI run
-     - every job of a CI run holds one slot for each processor that it keeps busy (the README, CI, Slots). The two latest runs of ``.ci/run`` ran at the same time on one 8-processor machine, one under ``taskset -c 0,1`` and one under ``taskset -c 2-7``, so each run's load average counts the other: it stayed near 8 (highest 8.71) while both ran. No run alone on 8 processors was made on the final runner, so its closing load average alone is not known.
    * - Compiled form of the simulator
      - unit bench cases and the shorter top-level cases run the simulator's compiled form (the README, CI, Slots). It starts every variable of the testbench from a random two-state value, not only the design's, and it stops a case at its first ``$error`` or failed assertion, so a failing case's log ends there. Mutant row M11 (``rtl/pnp_ktx.sv`` line 140, a part select that reaches three bits past the end of ``tag_valid_r``) survives every ``ktx`` case under the compiled form, while the simulator's own command kills it through the assertion ``a_read_return``. The two forms therefore read that select differently. ``make mutants`` runs the simulator's own command for that reason. By the standard's rule that bits past the end of a vector read as unknown, and because the assignment drops them, the mutant computes the same value as the line it replaces. It was not proved equivalent.
    * - Descriptors in flight

@@ -236,36 +236,22 @@ that only a case late in its list kills starts with that case
 
 ### Results
 
-The two latest runs of `.ci/run`, on clean clones with an empty environment,
-ran at the same time on one 8-processor machine, each pinned to its own
-processors, so each saw the other's memory traffic and load average. The
-run on six processors is of the final commit but for the mutants' command
-(it ran them on the compiled form, where M11 survived, and so failed that
-step only). The run on two processors is of the commit before the tiler's
-two timing changes, with the same command for the mutants.
+The latest run of `.ci/run` was made on a clean clone with an empty
+environment, alone on an 8-processor machine, on the final RTL and tests
+(later commits changed documents and a comment of the constraints only).
 
 | Run | Result | Run time | Processor time | `make test` | `make coverage` | `make formal` | `make mutants` | `make lint` | `make cases` |
 |---|---|---|---|---|---|---|---|---|---|
-| `taskset -c 2-7` (6 processors) | 1,056 passed, 1 failed (mutants) | 2,730 s | 14,274 s | 8,374 s | 2,589 s | 1,931 s | 1,179 s | 103 s | 91 s |
-| `taskset -c 0,1` (2 processors) | 1,056 passed, 1 failed (mutants) | 6,672 s | 12,675 s | 7,004 s | 2,608 s | 1,737 s | 1,118 s | 107 s | 93 s |
+| 8 processors, alone | 1,076 passed, 0 failed | 782 s | 4,989 s | 2,688 s | 936 s | 749 s | 526 s | 43 s | 44 s |
 
-The six-processor run's cases used 8,079 s of processor time: 3,995 s in the
-93 top-level cases that run the simulator's own command, and 3,995 s in the
-957 cases and 18 builds of the compiled form (2,820 s of them top-level).
-Coverage reached 99.8% of lines (3,281 of 3,287), 99.3% of branches (1,671
-of 1,682) and 137 of 137 cover points with the list chosen again (64 cases,
-and the sparse cases added after it). Formal passed 18 of 18 tasks. The
-mutants gave 60 killed, M11 survived, 1 waived and 3 proved equivalent; a
-run of M11 alone on the simulator's own command, which `make mutants` now
-uses, killed it with `ktx_random.s1`.
-
-These runs miss the CI aims of at most 12,000 s of processor time on 8
-processors and at most 6,000 s under `taskset -c 0,1`. No run alone on 8
-processors was made on this runner (Known issues, CI time on two
-processors). The run before this runner, on the RTL with SPARSE, used
-17,528 s of processor time on 8 processors shared with layouts (`make test`
-11,148 s, `make coverage` 3,658 s). On the release 1.0 RTL a run alone on an
-8-processor machine used 10,349 s in 1,406 s.
+On 8 processors the cases used 2,568 s of processor time in 1,069 cases and
+18 builds, and the highest load average sampled was 8.01 (7.43 at the end).
+Coverage reached 99.8% of lines (3,297 of 3,303), 99.0% of branches (1,689
+of 1,706) and 137 of 137 cover points. Formal passed 18 of 18 tasks. The
+mutants gave 61 killed, none survived, 1 waived and 3 proved equivalent.
+A run of the same commit under `taskset -c 0,1` was started after it and
+had not finished when these figures were written (Known issues, CI time on
+two processors).
 
 ## Documents
 
