@@ -392,7 +392,7 @@ Verification limits
    * - Two-state reads out of range
      - the simulator's two-state mode wraps a read outside an unpacked array to a valid entry instead of X, so such faults are seen only by the four-state tests (``itx_four_state``).
    * - Coverage counting
-     - hits made while reset is asserted count. Verilator counts no continuous assignment as a line, and never counts a branch or line whose body is a ``return`` inside a function, whatever calls the function, so branch points of ``pnp_itx_fetch``, ``pnp_vpu_lane`` and ``pnp_vpu_pool`` and three lines of ``pnp_seq_comp`` show as missed although the cases take them. ``pnp_ktx_csa.sv`` line 43 tests a parameter that is true in every instance.
+     - hits made while reset is asserted count. Verilator counts no continuous assignment as a line, and never counts a branch or line whose body is a ``return`` inside a function, whatever calls the function, so branch points of ``pnp_itx_fetch``, ``pnp_vpu_lane`` and ``pnp_vpu_pool`` and three lines of ``pnp_seq_comp`` show as missed although the cases take them. ``pnp_csa.sv`` line 43 tests a parameter that is true in every instance.
    * - KEEP outside the streaming order
      - the descriptor check clears the latched KEEP bit unless the layer streams, and the tiler also reads KEEP only in the streaming order, so a fault that drops either of the two gates changes no task. A copy of the sequencer with the check's gate removed passed ``seq_keep_ignored``, which runs depthwise and resident layers with KEEP set. The unit tests therefore show the specified outcome but cannot catch such a fault.
    * - Error on a kept input's chunk at the unit level

@@ -184,7 +184,7 @@ module pnp_ktx_lane
     terms[TAPS] = sum_t'(negatives);
   end
 
-  pnp_ktx_csa #(
+  pnp_csa #(
       .WIDTH(SUM_W),
       .COUNT(TAPS + 1)
   ) u_terms (
@@ -266,7 +266,7 @@ module pnp_ktx_lane
     wide2_terms[2] = WIDE2_W'(norm_r);
   end
 
-  pnp_ktx_csa #(
+  pnp_csa #(
       .WIDTH(WIDE1_W),
       .COUNT(4)
   ) u_wide1_terms (
@@ -284,7 +284,7 @@ module pnp_ktx_lane
       .o_sum  (wide1)
   );
 
-  pnp_ktx_csa #(
+  pnp_csa #(
       .WIDTH(WIDE2_W),
       .COUNT(3)
   ) u_wide2_terms (
@@ -345,7 +345,7 @@ module pnp_ktx_lane
     product_terms[11] = PRODUCT_W'(5);
   end
 
-  pnp_ktx_csa #(
+  pnp_csa #(
       .WIDTH(PRODUCT_W),
       .COUNT(12)
   ) u_product (

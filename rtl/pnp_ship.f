@@ -9,6 +9,7 @@ rtl/pnp_vpu_pkg.sv
 rtl/pnp_ram_1p.sv
 rtl/pnp_ram_2p.sv
 rtl/pnp_csel_add.sv
+rtl/pnp_csa.sv
 rtl/pnp_fp_norm.sv
 rtl/pnp_fp_add.sv
 rtl/pnp_fp_mul.sv
@@ -45,7 +46,6 @@ rtl/pnp_itx_lane.sv
 rtl/pnp_itx_fp.sv
 rtl/pnp_itx.sv
 rtl/pnp_ktx_add.sv
-rtl/pnp_ktx_csa.sv
 rtl/pnp_ktx_lane.sv
 rtl/pnp_ktx_fp.sv
 rtl/pnp_ktx_set.sv

@@ -3,7 +3,7 @@ rtl/pnp_ktx_pkg.sv
 rtl/pnp_fifo.sv
 rtl/pnp_csel_add.sv
 rtl/pnp_ktx_add.sv
-rtl/pnp_ktx_csa.sv
+rtl/pnp_csa.sv
 rtl/pnp_ktx_lane.sv
 rtl/pnp_ktx_fp.sv
 rtl/pnp_ktx_set.sv

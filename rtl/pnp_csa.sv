@@ -1,6 +1,6 @@
 // Carry-save adder tree
 
-module pnp_ktx_csa #(
+module pnp_csa #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned COUNT = 3
 ) (
