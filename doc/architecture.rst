@@ -55,7 +55,7 @@ Units
      - ``pnp_itx_fetch``, ``pnp_itx_window``, ``pnp_itx_fp``, ``pnp_itx_lane``
      - column-window line buffer, im2col windows, B^T d B in INT8 and FP16, lane masking
    * - ``pnp_ktx``
-     - ``pnp_ktx_set``, ``pnp_ktx_fp``, ``pnp_ktx_lane``, ``pnp_ktx_sum``, ``pnp_ktx_csa``, ``pnp_ktx_add``
+     - ``pnp_ktx_set``, ``pnp_ktx_fp``, ``pnp_ktx_lane``, ``pnp_ktx_sum``, ``pnp_ktx_add``
      - weight-set extraction, (2G) g (2G)^T in INT8 and G g G^T in FP16, shadow-set writes, weight sums for the zero-point term
    * - ``pnp_mac``
      - ``pnp_mac_group``, ``pnp_mac_cell``
@@ -70,7 +70,7 @@ Units
 Common blocks sit beside the units: the FIFO ``pnp_fifo``, the FP32 adder,
 multiplier and normalize-and-round stage (``pnp_fp_add``, ``pnp_fp_mul``,
 ``pnp_fp_norm``, with helpers in ``pnp_fp_pkg``), the carry-select adder
-``pnp_csel_add`` and the RAM wrappers.
+``pnp_csel_add``, the carry-save tree ``pnp_csa`` and the RAM wrappers.
 
 Flow of one layer
 -----------------
@@ -318,8 +318,8 @@ lane forms its requantization, residual and leaky-slope products from pieces
 of 16 (residual 9) by 8 bits in one stage and joins them in the next, and its
 wide sums are carry-select adders (``pnp_csel_add``), as are those of the
 FP32 multiplier and adder, the FP16 input transform, the rounding of the FP16
-kernel transform, the descriptor check's region extents and the tiler's
-chunk and output group address steps. Synthesis otherwise builds such
+kernel transform, the accumulator's FP32 sum, the descriptor check's region
+extents and the tiler's chunk and output group address steps. Synthesis otherwise builds such
 a sum as a ripple chain where a unit's own timing leaves room, and the timing
 of the whole design then fails it. The accumulator's
 adders normalize and round in a single stage. A beat of the other format

@@ -46,6 +46,9 @@ module pnp_acc_fsum
   logic [QE_W-1:0] s2_qmax_r;
   flags_t s2_flags_r;
 
+  logic [TERMS:0][SUM_W-1:0] operands;
+  logic [SUM_W-1:0] tree_sum;
+  logic [SUM_W-1:0] tree_carry;
   logic signed [SUM_W-1:0] total;
   logic signed [SUM_W-1:0] s3_total_r;
   logic [QE_W-1:0] s3_qmax_r;
@@ -130,12 +133,36 @@ module pnp_acc_fsum
   end
 
   // Sum the window exactly
+  // Each signed term is added as its unsigned offset form, with the sign bit
+  // inverted, and one constant takes the offsets back: x = {~x[AL_W], x[AL_W-1:0]}
+  // - 2^AL_W. A carry-save tree brings the terms to two words and a carry-select
+  // adder finishes them. Written as one chain of sums, the stage met the unit's
+  // own estimate but missed the timing of the whole design.
   always_comb begin
-    total = '0;
     for (int t = 0; t < TERMS; t++) begin
-      total += SUM_W'($signed(s2_aligned_r[t]));
+      operands[t] = SUM_W'({~s2_aligned_r[t][AL_W], s2_aligned_r[t][AL_W-1:0]});
     end
+    operands[TERMS] = SUM_W'(-(SUM_W + 1)'(TERMS) << AL_W);
   end
+
+  pnp_csa #(
+      .WIDTH(SUM_W),
+      .COUNT(TERMS + 1)
+  ) u_tree (
+      .i_operands(operands),
+      .o_sum     (tree_sum),
+      .o_carry   (tree_carry)
+  );
+
+  pnp_csel_add #(
+      .WIDTH(SUM_W),
+      .LOW_W(SUM_W / 2)
+  ) u_total (
+      .i_clk(i_clk),
+      .i_a  (tree_sum),
+      .i_b  (tree_carry),
+      .o_sum(total)
+  );
 
   always_ff @(posedge i_clk) begin
     if (i_en[2]) begin
@@ -175,5 +202,21 @@ module pnp_acc_fsum
   end
 
   assign o_sum = s4_sum_r;
+
+`ifndef SYNTHESIS
+  // Check the tree against the sum as written
+  function automatic logic [SUM_W-1:0] written_total(input logic [TERMS-1:0][AL_W:0] terms);
+    logic signed [SUM_W-1:0] chain;
+    chain = '0;
+    for (int t = 0; t < TERMS; t++) begin
+      chain += SUM_W'($signed(terms[t]));
+    end
+    return chain;
+  endfunction
+
+  a_total_as_written :
+  assert property (@(posedge i_clk) !$isunknown(s2_aligned_r) |->
+                   total == written_total(s2_aligned_r));
+`endif
 
 endmodule

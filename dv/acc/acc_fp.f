@@ -5,6 +5,7 @@ rtl/pnp_acc_pkg.sv
 rtl/pnp_ram_2p.sv
 rtl/pnp_fp_norm.sv
 rtl/pnp_csel_add.sv
+rtl/pnp_csa.sv
 rtl/pnp_fp_add.sv
 rtl/pnp_acc_fsum.sv
 rtl/pnp_acc_fpx.sv
