@@ -34,10 +34,10 @@ set fast_tree_gain 60
 
 # Units whose trees differ from that figure give back their own. The command
 # processor's tree is the shallowest, and its late latency lies only 53 ps
-# after its latest fast-corner arrival. The accumulator's lies 164 to 194 ps
-# after it in three layouts, and at 60 ps its outputs needed more hold
+# after its latest fast-corner arrival. The accumulator's lies 130 to 194 ps
+# after it in four layouts, and at 60 ps its outputs needed more hold
 # buffers than the router kept within hold.
-set unit_tree_gain {pnp_cmd 50 pnp_acc 150}
+set unit_tree_gain {pnp_cmd 50 pnp_acc 120}
 foreach {unit gain} $unit_tree_gain {
   if {[current_design] eq $unit} {
     set fast_tree_gain $gain
