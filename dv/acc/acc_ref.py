@@ -57,6 +57,7 @@ VECTOR_SETS = {
     "acc_fp_s2_directed": ("s2_directed", 112, 7),
     "acc_s2_int": ("s2_int", 113, 16),
     "acc_s2_bounds": ("s2_bounds", 114, 8),
+    "acc_fp_window": ("window", 115, 8),
 }
 
 FP32_MAX = 0x7F7FFFFF
@@ -97,6 +98,124 @@ DIRECTED = [
     (MODE_WINO2, 2, 1),   # NaN at a tile corner, infinities of both signs
     (MODE_WINO4, 1, 1),   # infinities read by one output each
 ]
+
+
+# Fused sums worked by hand from the specification's rule: terms, result
+HAND_SUMS = [
+    ([(0x3FFFFFFF, 0, 0)] * 25, 0x4247FFFF),                            # 50 - 25 * 2^-23, rounded down
+    ([(FP32_ONE, 0, 0), (FP32_ONE, 1, 0), (0x32FFFFFF, 0, 0)], 0x32C00000),  # one window bit and sticky
+    ([(FP32_ONE, 0, 0), (FP32_ONE, 1, 0), (0x327FFFFF, 0, 0)], 0x32000000),  # sticky alone at the limit
+    ([(FP32_ONE, 0, 0), (FP32_ONE, 1, 0), (0x31FFFFFF, 1, 0)], 0xB2000000),  # negative sticky past it
+    ([(FP32_ONE, 0, 0), (FP32_ONE, 1, 0), (0x33C00001, 0, 0)], 0x33D00000),  # guard bits and sticky
+    ([(FP32_ONE, 0, 0), (0x33800000, 0, 0), (0x32000000, 0, 0)], 0x3F800001),  # tie broken by sticky
+    ([(FP32_ONE, 0, 0), (0x33800000, 0, 0), (0x32000000, 1, 0)], FP32_ONE),
+    ([(0xBD000000, 0, 0)] * 24 + [(0x3F400001, 0, 0)], 0x33800000),     # sign follows the large term
+    ([(0xBD000000, 0, 0)] * 24 + [(0x3F3FFFFF, 0, 0)], 0xB3800000),     # sign follows the small ones
+    ([(0xBD000000, 0, 0)] * 24 + [(0x3F400000, 0, 0)], 0),
+    ([(FP32_ONE, 0, 6), (0x42800000, 1, 0), (NEG, 0, 0)], 0),           # 64 - 64 - 0
+    ([(NEG, 0, 0), (0, 1, 0)], NEG),
+    ([(NEG, 0, 0), (0, 0, 0)], 0),
+]
+
+WINDOW_CASES = 8
+
+
+def window_terms(case, count, variant, rng):
+    """Sign, exponent field and fraction of each term of one window case.
+
+    A zero exponent field stands for a subnormal or zero entry, which the
+    coefficient does not scale.
+    """
+    top = int(rng.integers(60, 200))
+    ones = (1 << 23) - 1
+    sign = variant % 2
+    limit = FSUM_P + FSUM_G
+
+    def fraction():
+        return int(rng.integers(1 << 23))
+
+    def pairs(number, spread):
+        fields = [top] + [top - int(rng.integers(0, spread)) for _ in range(number - 1)]
+        return [(sign ^ n, field, part) for field in fields for part in [fraction()] for n in range(2)]
+
+    # Largest significands at one exponent and one sign
+    if case == 0:
+        return [(sign, top, ones)] * count
+    if case == 1:
+        return [(sign, 254, ones)] * count
+
+    # Exact cancellation, with sticky bits that cancel too
+    if case == 2:
+        terms = pairs(count // 2, limit + 3)
+        return terms + [(int(rng.integers(2)), 0, 0)] * (count - len(terms))
+
+    # Cancellation down to the guard bits or the sticky bit alone
+    if case == 3:
+        distance = [limit - 3, limit - 2, limit - 1, limit, limit + 1, limit + 13][variant // 2 % 6]
+        low = (variant // 12 % 2, top - distance, 0 if variant % 3 == 0 else fraction())
+        terms = pairs((count - 1) // 2, 20) + [low]
+        return terms + [(sign, 0, 0)] * (count - len(terms))
+
+    # Terms at, one below and one above the shift limit
+    if case == 4:
+        terms = [(sign, top, fraction())]
+        for _ in range(count - 1):
+            part = [0, 1, ones, fraction()][int(rng.integers(4))]
+            terms.append((int(rng.integers(2)), top - limit + int(rng.integers(-1, 2)), part))
+        return terms
+
+    # One large term against many of the other sign, a few units apart
+    if case == 5:
+        small = [(top - 5 - int(rng.integers(2)), fraction()) for _ in range(count - 1)]
+        lowest = min(field for field, _ in small) - 150
+        total = sum(((1 << 23) | part) << (field - 150 - lowest) for field, part in small)
+        large = rne32(0, total, lowest) + int(rng.integers(-3, 4))
+        terms = [(1 - sign, field, part) for field, part in small]
+        terms.insert(int(rng.integers(count)), (sign, large >> 23, large & ones))
+        return terms
+
+    # Subnormal entries beside small normal terms, or all subnormal of one or both signs
+    if case == 6:
+        if variant % 2:
+            signs = [variant // 2 % 2] * count if variant % 4 == 1 else rng.integers(0, 2, count)
+            return [(int(signs[n]), 0, int(rng.integers(1 << 22, 1 << 23))) for n in range(count)]
+        return [(int(rng.integers(2)), 0 if n % 2 else int(rng.integers(7, 32)), fraction())
+                for n in range(count)]
+
+    # Zeros of both signs among cancelling terms, or zeros alone
+    if variant % 3 == 1:
+        return [(1, 0, 0)] * count
+    if variant % 3 == 2:
+        return [(int(rng.integers(2)), 0, 0) for _ in range(count)]
+    terms = pairs(count // 4, 10)
+    terms += [(int(rng.integers(2)), 0, 0) for _ in range(count - len(terms))]
+    return [terms[k] for k in rng.permutation(count)]
+
+
+def window_entries(case, at, target, variant, rng):
+    """Accumulator entries of one tile and lane, shaped for one output's terms.
+
+    A term is an entry times a coefficient of plus or minus 2^k, so each
+    entry is its term with the exponent lowered by k and the sign changed
+    with the coefficient. The other entries are random.
+    """
+    size = len(at[0])
+    a, b = divmod(target, len(at))
+    spots = [(i, j, at[a][i] * at[b][j]) for i in range(size) for j in range(size) if at[a][i] * at[b][j]]
+    fill = random_fp32(rng, size * size, "clean")
+    entries = [fill[size * i:size * (i + 1)] for i in range(size)]
+    terms = window_terms(case, len(spots), variant, rng)
+    for (i, j, coefficient), (sign, field, part) in zip(spots, terms):
+        if field:
+            field -= abs(coefficient).bit_length() - 1
+        entries[i][j] = ((sign ^ (coefficient < 0)) << 31) | (field << 23) | part
+
+    # Stop on a case that misses its own aim
+    result = output_pixel(entries, at, a, b)
+    aims = {1: {FP32_INF | (variant % 2) << 31}, 2: {0}, 7: [{0}, {NEG}, {0, NEG}][variant % 3]}
+    if case in aims and result not in aims[case]:
+        sys.exit(f"acc_ref: window case {case} variant {variant} sums to {result:08x}")
+    return entries
 
 
 # Directed stride-2 accumulations: tiles, input blocks (four phase passes each)
@@ -318,9 +437,15 @@ def s2_layer(g, d, repeat):
     return psums, direct
 
 
-# Self-check against NumPy: a fused sum of two terms is the IEEE sum
+# Self-check against the sums worked by hand, then against NumPy: a fused
+# sum of two terms is the IEEE sum
 def self_check(rng, count):
     failures = 0
+    for terms, want in HAND_SUMS:
+        got = fsum(terms, FSUM_P, FSUM_G)
+        if got != want:
+            failures += 1
+            print(f"self-check: fsum of {len(terms)} terms from {terms[0][0]:08x} = {got:08x}, by hand {want:08x}")
     for n in range(count):
         a, b = random_fp32(rng, 2, "random" if n % 2 else "specials")
         if is_nan(a) or is_nan(b):
@@ -384,6 +509,7 @@ class Builder:
         self.int_steps = 0
         self.kinds = {}
         self.peaks = []
+        self.window = {}
 
     def idle(self, buffer, last=False, fp16=True):
         self.stim.append(f"S 1 {int(fp16)} {buffer} 0 0 {int(last)} 0 0")
@@ -420,6 +546,8 @@ class Builder:
             return vals
         kind = {"f4": "clean", "f4_stale": "clean", "xform": "specials", "direct": "specials",
                 "mixed": "clean"}.get(profile, profile)
+        if profile == "window":
+            return self.window_values(buffer, row, index, mode)
         if profile == "s2_directed":
             vals = random_fp32(self.rng, GROUPS * LANES, "clean", centre)
             entry = self.acc[buffer][row]
@@ -464,6 +592,26 @@ class Builder:
                         if (old >> 23) & 0xFF == 0xFF:
                             continue
                         vals[g * LANES + lane] = ((old ^ 0x80000000) + near) & 0xFFFFFFFF
+        return vals
+
+    def window_values(self, buffer, row, index, mode):
+        """Write the shaped entries of a tile, then keep them by adding -0."""
+        if index > 0:
+            return [NEG] * (GROUPS * LANES)
+        at, tile, base = (AT4, row % ROUND_ROWS, row // ROUND_ROWS * ROUND_ROWS) if mode == MODE_WINO4 \
+            else (AT2, row, 0)
+        size = len(at[0])
+        key = (self.count, tile)
+        if key not in self.window:
+            outputs = len(at) ** 2
+            self.window[key] = [window_entries((lane + self.count) % WINDOW_CASES, at,
+                                               (tile + self.count) % outputs, tile + self.count, self.rng)
+                                for lane in range(LANES)]
+        vals = random_fp32(self.rng, GROUPS * LANES, "clean")
+        for g in range(min(GROUPS, size * size - base)):
+            i, j = divmod(base + g, size)
+            for lane in range(LANES):
+                vals[g * LANES + lane] = self.window[key][lane][i][j]
         return vals
 
     def accumulation(self, profile, buffer, mode, fp16, tiles, blocks, stride2=False):
@@ -718,6 +866,9 @@ def plan_stride1(profile, rng, number):
     elif profile == "directed":
         mode, tiles, blocks = DIRECTED[number]
         return mode, fp16, tiles, blocks
+    elif profile == "window":
+        mode = [MODE_WINO4, MODE_WINO2][number % 2]
+        return mode, fp16, 16 if mode == MODE_WINO4 else 20, 1 + number // 2 % 2
     else:
         mode = [MODE_WINO2, MODE_WINO4, MODE_DIRECT, MODE_CONV1, MODE_WINO2, MODE_MATMUL][number % 6]
         if profile == "mixed" and rng.random() < 0.4:
@@ -794,7 +945,7 @@ def main():
     parser.add_argument("names", nargs="*", help="vector sets (default: all)")
     opts = parser.parse_args()
     os.makedirs(opts.out, exist_ok=True)
-    print("acc_ref: checking the fused sum of two terms against NumPy float32 addition")
+    print("acc_ref: checking the fused sum against the sums worked by hand and against NumPy float32 addition")
     failures = self_check(np.random.default_rng(1), 20000)
     if failures:
         print(f"acc_ref: FAILED, {failures} self-check mismatches")
