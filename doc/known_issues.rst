@@ -28,7 +28,7 @@ Weaknesses
    * - Sparse correction term
      - the post-processing holds four times the correction term of a sparse job in 35 signed bits, which the specification's bound of 2^23 on the weight sum of position (1, 1) keeps below 2^34. A weight sum beyond that bound, which no legal set gives, would wrap the term instead of saturating step 3. The testbench drives weight sums up to that bound only.
    * - CI time on two processors
-     - the latest run of ``.ci/run`` alone on 8 processors, on the final RTL and tests, took 782 s with 4,989 s of processor time and a highest sampled load average of 8.01 (the README, CI), inside the aims of 12,000 s of processor time and a closing load of 10. The latest complete run under ``taskset -c 0,1`` is of an earlier commit, before the 40-bit strides and the timing changes: it took 6,672 s, inside CI's two hours (7,200 s) but past the project's aim of 6,000 s. A run of the final commit under ``taskset -c 0,1`` was started but had not finished when this list was written, so its time is not known. What takes the time is mostly the 93 top-level cases with a cycle budget of 150,000 cycles or more, which run on the simulator's own command, then coverage, formal and mutants. Each new feature adds cases, so the margin under two hours on 2 processors is thin.
+     - a run of ``.ci/run`` under ``taskset -c 0,1``, on a clean clone with an empty environment, took 4,637 s with 8,918 s of processor time (1,076 passed, 0 failed), inside CI's two hours (7,200 s) and the project's aim of 6,000 s. It ran the RTL of the final accumulator and every case but the two of ``acc_fp_window``, which take 4 s of processor time each. Other jobs used the machine's other six processors meanwhile, so the highest load average that it sampled (8.11) is the machine's. What takes the time is mostly the 93 top-level cases with a cycle budget of 150,000 cycles or more, which run on the simulator's own command, then coverage, formal and mutants. Each new feature adds cases, so the margin under two hours on 2 processors is thin.
    * - Stride-2 F(2x2) at other IN row pitches
      - the phase rows of an INT8 step fall in distinct banks only at an IN row pitch of 2 modulo 16 words. At 4 modulo 16, the pitch that suits the other modes, the 112x112x64-to-64 INT8 layer with PAD keeps the array busy in 50.00% of cycles from first to last tile (92,416 of 184,831) and takes 197,790 cycles, 1.263 times direct stride 2, against 98.31% and 0.683 times at 2 modulo 16 (``make perf``, ``measure_112x112_stride2_f2_pitch4`` and ``measure_112x112_stride2_f2``). Give a stride-2 F(2x2) layer an IN row pitch of 2 modulo 16 where its regions allow it.
    * - Stride-2 F(2x2) with a 7x7 output
@@ -94,9 +94,9 @@ corner against the 2,500 ps clock.
    * - Item
      - State
    * - Full-size synthesis (``make synth``)
-     - misses 400 MHz at the slow corner by 48 ps, 1.9% of the period, in the timing of the whole design (``make synth SYN_THREADS=4``: 2,778,150 cells, 867,413 um2). Its worst path lies in the accumulator's FP32 sum (``u_acc/u_fpx.g_lane[6].u_fsum.s2_aligned_r[379]`` to ``s3_total_r[33]``). Per unit (slack against the full period and unused share in ps): cmd +37.6, 78.7; dma +17.5, 41.8; spad +17.5, 35.2; seq +33.0, 19.1; itx +73.0, 128.6; ktx +76.4, 59.2; mac +83.0, 129.7; acc +72.7, 103.3; vpu +15.2, 13.8; and +11.6 ps for the paths of the top. The timing of the whole design names only its worst path, and each change made for timing has moved that path to another unit. The next step would be the aligned sum of the accumulator's FP32 sum stage (``pnp_acc_fsum``). No clock was relaxed and no exception added.
+     - meets 400 MHz at the slow corner with 28 ps to spare in the timing of the whole design (``make synth SYN_THREADS=4``: 2,789,344 cells, 868,429 um2). Its worst path lies in the INT8 post-processing lanes' leaky-slope product (``u_vpu/leaky_mult_r[2][1]`` to ``g_pixel[2].g_lane[5].u_lane.lc_hi_low_r[23]``). Per unit (slack against the full period and unused share in ps): cmd +37.6, 78.7; dma +17.5, 41.8; spad +17.5, 35.2; seq +33.0, 19.1; itx +73.0, 128.6; ktx +76.4, 59.2; mac +83.0, 129.7; acc +82.9, 106.6; vpu +18.1, 13.8; and +11.6 ps for the paths of the top. The timing of the whole design names only its worst path. No clock was relaxed and no exception added.
    * - Carry-select sums
-     - synthesis builds a wide sum as a ripple chain where the unit's own estimate has time to spare, and the whole-design timing then fails it. Such sums are therefore split by carry select, with both upper halves under ``keep``, at unchanged latency and results, in one adder module (``pnp_csel_add``) with the width and the split point as parameters: the FP16 input transform's column and row sums of B^T d B (reduced to a sum and a carry word first, split at bits 23 and 24), the INT8 post-processing lanes' zero-point, residual and output zero-point adds and the middle and high terms of the requantization product (split at bit 16), the join of the FP32 multipliers' quarter products (a sum and a carry word, split into 24-bit halves), the FP32 adders' aligned sum (split at bit 14), the FP16 kernel transform's quotient and its two rounded sums (split at bit 13), the descriptor check's five region extents (reduced to a sum and a carry word, split at bit 17) and the tiler's chunk weight, chunk input and output group address steps (split at bit 20). Each has an assertion against the sum as written.
+     - synthesis builds a wide sum as a ripple chain where the unit's own estimate has time to spare, and the whole-design timing then fails it. Such sums are therefore split by carry select, with both upper halves under ``keep``, at unchanged latency and results, in one adder module (``pnp_csel_add``) with the width and the split point as parameters: the FP16 input transform's column and row sums of B^T d B (reduced to a sum and a carry word first, split at bits 23 and 24), the INT8 post-processing lanes' zero-point, residual and output zero-point adds and the middle and high terms of the requantization product (split at bit 16), the join of the FP32 multipliers' quarter products (a sum and a carry word, split into 24-bit halves), the FP32 adders' aligned sum (split at bit 14), the FP16 kernel transform's quotient and its two rounded sums (split at bit 13), the accumulator's FP32 window sum (25 terms reduced to a sum and a carry word, split at bit 17), the descriptor check's five region extents (reduced to a sum and a carry word, split at bit 17) and the tiler's chunk weight, chunk input and output group address steps (split at bit 20). Each has an assertion against the sum as written.
    * - Post-processing FP16 operands
      - every FP32 multiplier and adder of the FP16 lanes and the FP16 pooling normalizes in one stage and rounds in the next. The scale, the residual scale and the leaky slope are constant for a job, so each lane unpacks and triples them a stage ahead of the value, into registers of its own under ``keep``, and the product stage splits the value, not the operand, into quarters. With the operand recoded in the product stage, one slope net under ``dont_touch`` drove some 24 partial-product gates unbuffered, and the whole-design timing turned the unit's +18.6 ps into -121 ps.
    * - Layout (``make pnr``, ``make equiv``)
@@ -204,7 +204,7 @@ machine shared with other jobs. Synthesis and the checks come on top.
      - 3.5
      - 0
      - proved
-     - 6.3 min
+     - 9.8 min
      - 5.8 GB
    * - mac
      - 2 of 16 position groups (note 3)
@@ -221,17 +221,17 @@ machine shared with other jobs. Synthesis and the checks come on top.
      - 2.2 GB
    * - acc
      - whole (note 4)
-     - 598,710
+     - 584,839
      - 160
-     - 50.3%
-     - 151.4
-     - 52.0
-     - 931.5
-     - 14.8
+     - 50.1%
+     - 140.9
+     - 52.8
+     - 978.6
+     - 14.2
      - 0
      - proved
-     - 7.2 min
-     - 6.8 GB
+     - 14.7 min
+     - 7.3 GB
    * - vpu
      - whole (note 5)
      - 584,730
@@ -306,11 +306,11 @@ gain that the unit's minimum output delays give back.
      - 97.9
      - 60
    * - acc
-     - 276.5
-     - 276.5 to 337.5
-     - 501.7
-     - 164.2
-     - 150
+     - 243.5
+     - 243.5 to 310.2
+     - 440.3
+     - 130.1
+     - 120
    * - vpu
      - 249.1
      - 249.1 to 301.9
@@ -348,9 +348,9 @@ Notes on the rows:
 4. The accumulator and the input transform repair hold with a 20 ps margin
    (``syn/pnp_acc.mk``, ``syn/pnp_itx.mk``), because at 5 ps detailed
    routing left macro write data and outputs up to 5.1 ps short of hold at
-   the BC corner. The accumulator's outputs give back 150 ps and the command
+   the BC corner. The accumulator's outputs give back 120 ps and the command
    processor's 50 ps (``unit_tree_gain`` in ``syn/pnp_top.sdc``), below the
-   gains of 164 to 194 ps and 51.7 to 53.3 ps that their routed trees gave.
+   gains of 130 to 194 ps and 51.7 to 53.3 ps that their routed trees gave.
    With the 60 ps of the other units, two layouts of the accumulator missed
    hold at the BC corner at drain outputs, by 1.2 ps at a 5 ps margin and by
    33.4 ps at 20 ps, and the command processor's tree gave less than 60 ps.

@@ -113,13 +113,11 @@ weight reads allow, at least 64.0%, and that aim is not met.
 ## Synthesis and layout
 
 The full-size design is synthesized unit by unit and timed whole by
-`make synth`. Every path of the layout estimate meets 400 MHz at the slow
-corner, but the timing of the whole design misses it by 48 ps (1.9% of the
-period), with 2,778,150 cells and 867,413 um2. Its worst path lies in the
-accumulator's FP32 sum. Each change made for timing has moved the worst path
-to another unit (Known issues, Synthesis and layout). `make gls` passes on
-the netlist. It leaves reset from X with every control output known and runs
-one top-level case.
+`make synth`. It meets 400 MHz at the slow corner with 28 ps to spare in the
+timing of the whole design, with 2,789,344 cells and 868,429 um2. Its worst
+path lies in the post-processing's leaky-slope product (Known issues,
+Synthesis and layout). `make gls` passes on the netlist. It leaves reset
+from X with every control output known and runs one top-level case.
 
 `make pnr` lays out each unit and `make equiv` proves each routed netlist
 equal to its RTL. Every unit routes with no router DRC violation and no
