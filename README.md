@@ -56,7 +56,7 @@ reference model. Open items and measured limits are listed in Known issues.
 | MAC array busy from first to last tile, 56x56x64-to-64 INT8 F(2x2), 150-cycle read latency, ready low on 20% of cycles | at least 85% | 99.75% (50,176 of 50,303 cycles) | `make perf` |
 | F(2x2) cycles over direct cycles on that layer | at most 0.5 | 0.419 (56,953 against 135,974) | `make perf` |
 | DMA read bandwidth, long box, 200-cycle read latency | at least 90% | 99.4% (32,768 beats in 32,968 cycles) | `make dma-bw` |
-| RTL line and branch coverage | at least 90% | 99.8% lines (3,297 of 3,303), 99.0% branches (1,689 of 1,706), 137 of 137 cover points | `make coverage` |
+| RTL line and branch coverage | at least 90% | 99.8% lines (3,303 of 3,309), 99.0% branches (1,689 of 1,706), 137 of 137 cover points | `make coverage` |
 | FP16 F(2x2) accuracy, largest error over the sum of absolute products, 1/3/8/64 input channels | under 2^-9 | 2^-11.05 worst (RTL runs), 2^-11.07 worst (model) | `make accuracy` |
 | FP16 F(4x4) accuracy, same measure | under 2^-7 | 2^-11.36 worst (RTL runs), 2^-11.05 worst (model) | `make accuracy` |
 | Mutants killed | 30, at most two waived | 61 of 65 rows killed, 3 proved equivalent, 1 waived | `make mutants` |
@@ -234,22 +234,25 @@ that only a case late in its list kills starts with that case
 
 ### Results
 
-The latest run of `.ci/run` was made on a clean clone with an empty
-environment, alone on an 8-processor machine, on the final RTL and tests
-(later commits changed documents and a comment of the constraints only).
+The latest runs of `.ci/run` were made on clean clones with an empty
+environment: one alone on the 8 processors of the machine, on the final
+commit, and one under `taskset -c 0,1` on the final RTL without the two
+`acc_fp_window` cases, while other jobs used the other six processors.
 
 | Run | Result | Run time | Processor time | `make test` | `make coverage` | `make formal` | `make mutants` | `make lint` | `make cases` |
 |---|---|---|---|---|---|---|---|---|---|
-| 8 processors, alone | 1,076 passed, 0 failed | 782 s | 4,989 s | 2,688 s | 936 s | 749 s | 526 s | 43 s | 44 s |
+| 8 processors, alone | 1,078 passed, 0 failed | 1,772 s | 11,726 s | 6,622 s | 2,352 s | 1,522 s | 1,071 s | 81 s | 73 s |
+| 2 processors | 1,076 passed, 0 failed | 4,637 s | 8,918 s | 4,698 s | 1,816 s | 1,373 s | 878 s | 75 s | 66 s |
 
-On 8 processors the cases used 2,568 s of processor time in 1,069 cases and
-18 builds, and the highest load average sampled was 8.01 (7.43 at the end).
-Coverage reached 99.8% of lines (3,297 of 3,303), 99.0% of branches (1,689
+On 8 processors the cases used 6,393 s of processor time in 1,071 cases and
+18 builds, and the highest load average sampled was 7.91 (7.54 at the end).
+Coverage reached 99.8% of lines (3,303 of 3,309), 99.0% of branches (1,689
 of 1,706) and 137 of 137 cover points. Formal passed 18 of 18 tasks. The
 mutants gave 61 killed, none survived, 1 waived and 3 proved equivalent.
-A run of the same commit under `taskset -c 0,1` was started after it and
-had not finished when these figures were written (Known issues, CI time on
-two processors).
+Every step of these runs used about twice the processor time of an earlier
+run on this machine with nearly the same tests, `make formal` (whose proofs
+did not change) 2.0 times, so the machine ran slower than then (Known
+issues, CI time on two processors).
 
 ## Documents
 
