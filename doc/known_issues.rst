@@ -28,7 +28,7 @@ Weaknesses
    * - Sparse correction term
      - the post-processing holds four times the correction term of a sparse job in 35 signed bits, which the specification's bound of 2^23 on the weight sum of position (1, 1) keeps below 2^34. A weight sum beyond that bound, which no legal set gives, would wrap the term instead of saturating step 3. The testbench drives weight sums up to that bound only.
    * - CI time on two processors
-     - a run of ``.ci/run`` under ``taskset -c 0,1``, on a clean clone with an empty environment, took 4,637 s with 8,918 s of processor time (1,076 passed, 0 failed), inside CI's two hours (7,200 s) and the project's aim of 6,000 s. It ran the RTL of the final accumulator and every case but the two of ``acc_fp_window``, which take 4 s of processor time each. Other jobs used the machine's other six processors meanwhile, so the highest load average that it sampled (8.11) is the machine's. The run of the final commit alone on 8 processors took 1,772 s with 11,726 s of processor time, just inside the project's aim of 12,000 s. Both runs used about twice the processor time of an earlier run on this machine with nearly the same tests, in every step, unchanged proofs included, so the machine ran slower on that day. What takes the time is mostly the 93 top-level cases with a cycle budget of 150,000 cycles or more, which run on the simulator's own command, then coverage, formal and mutants. Each new feature adds cases, so the margin under two hours on 2 processors is thin.
+     - a run of ``.ci/run`` under ``taskset -c 0,1``, on a clean clone with an empty environment, took 4,637 s with 8,918 s of processor time (1,076 passed, 0 failed), inside CI's two hours (7,200 s) and the project's aim of 6,000 s. It ran the RTL of the final accumulator and every case but the two of ``acc_fp_window``, which take 4 s of processor time each. Other jobs used the machine's other six processors meanwhile, so the highest load average that it sampled (8.11) is the machine's. The run of the final RTL and tests alone on 8 processors took 1,772 s with 11,726 s of processor time, just inside the project's aim of 12,000 s. Both runs used about twice the processor time of an earlier run on this machine with nearly the same tests, in every step, unchanged proofs included, so the machine ran slower on that day. What takes the time is mostly the 93 top-level cases with a cycle budget of 150,000 cycles or more, which run on the simulator's own command, then coverage, formal and mutants. Each new feature adds cases, so the margin under two hours on 2 processors is thin.
    * - Stride-2 F(2x2) at other IN row pitches
      - the phase rows of an INT8 step fall in distinct banks only at an IN row pitch of 2 modulo 16 words. At 4 modulo 16, the pitch that suits the other modes, the 112x112x64-to-64 INT8 layer with PAD keeps the array busy in 50.00% of cycles from first to last tile (92,416 of 184,831) and takes 197,790 cycles, 1.263 times direct stride 2, against 98.31% and 0.683 times at 2 modulo 16 (``make perf``, ``measure_112x112_stride2_f2_pitch4`` and ``measure_112x112_stride2_f2``). Give a stride-2 F(2x2) layer an IN row pitch of 2 modulo 16 where its regions allow it.
    * - Stride-2 F(2x2) with a 7x7 output

@@ -236,7 +236,7 @@ that only a case late in its list kills starts with that case
 
 The latest runs of `.ci/run` were made on clean clones with an empty
 environment: one alone on the 8 processors of the machine, on the final
-commit, and one under `taskset -c 0,1` on the final RTL without the two
+RTL and tests (later commits changed documents only), and one under `taskset -c 0,1` on the final RTL without the two
 `acc_fp_window` cases, while other jobs used the other six processors.
 
 | Run | Result | Run time | Processor time | `make test` | `make coverage` | `make formal` | `make mutants` | `make lint` | `make cases` |
